@@ -1,26 +1,62 @@
 # Aberlour-TLB build and check targets
 SHELL := /bin/bash
 BUILD ?= build
-RTL_F := rtl/abt.f
+export BUILD
 VERILATOR ?= verilator
-JOBS ?= $(shell nproc)
+YOSYS ?= yosys
+SLANG ?= slang
+RTL_SRCS := $(filter %.v,$(shell cat rtl/abt.f))
+SVA_SRCS := $(sort $(wildcard dv/sva/*.sv))
 
+# Shipped builds: default, no G stage, no link, neither
 BUILDS := default nog nolink min
-PARAMS_default := -GGSTAGE_EN=1 -GXLINK_EN=1
-PARAMS_nog := -GGSTAGE_EN=0 -GXLINK_EN=1
-PARAMS_nolink := -GGSTAGE_EN=1 -GXLINK_EN=0
-PARAMS_min := -GGSTAGE_EN=0 -GXLINK_EN=0
+GSTAGE_default := 1
+XLINK_default := 1
+GSTAGE_nog := 0
+XLINK_nog := 1
+GSTAGE_nolink := 1
+XLINK_nolink := 0
+GSTAGE_min := 0
+XLINK_min := 0
 
 UNIT_TESTS :=
 TOP_TESTS :=
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr qemu clean
+.PHONY: all ci lint elab test coverage formal mutants model synth pnr qemu clean
 
 all: lint elab test
+
+ci: lint elab test qemu
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
 -include model/model.mk
+-include formal/formal.mk
+-include dv/qemu/qemu.mk
+
+# Lint: Verilator -Wall and slang on every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module abt_top \
+	  -GGSTAGE_EN=$(GSTAGE_$*) -GXLINK_EN=$(XLINK_$*) $(RTL_SRCS)
+	$(SLANG) -q -Irtl --top abt_top -G GSTAGE_EN=$(GSTAGE_$*) -G XLINK_EN=$(XLINK_$*) $(RTL_SRCS)
+	@echo "lint $*: clean"
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -I rtl --unroll-limit=100000 --top abt_top \
+	  -G GSTAGE_EN=$(GSTAGE_$*) -G XLINK_EN=$(XLINK_$*) $(RTL_SRCS); \
+	  hierarchy -check -top abt_top; proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; opt_clean; check -assert"
+	@echo "elab $*: clean"
+
+test:
+	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)

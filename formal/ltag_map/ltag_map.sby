@@ -1,0 +1,30 @@
+# Tag life cycle of abt_ltag_map. The proofs run at four tags with two ports
+# and at eight tags with four ports; the full size is checked to a bound.
+[tasks]
+prove
+prove8
+bmc
+
+[options]
+prove: mode prove
+prove8: mode prove
+bmc: mode bmc
+bmc: depth 10
+
+[engines]
+prove: abc pdr
+prove8: abc pdr
+bmc: smtbmc boolector
+
+[script]
+prove: read -formal -DABT_DEFS_VH -DABT_NCORE=2 -DABT_NSLICE=2 -DABT_NLTAG=4 -DABT_LTAG_W=2 -DABT_KEY_W=3 -DABT_KEY_VIRT=0 -DABT_KEY_VMID_R=1:1 -DABT_KEY_ASID_R=2:2 -DABT_VMID_W=1 -DABT_ASID_W=1 abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v ltag_map_formal.sv
+prove8: read -formal -DABT_DEFS_VH -DABT_NCORE=4 -DABT_NSLICE=2 -DABT_NLTAG=8 -DABT_LTAG_W=3 -DABT_KEY_W=4 -DABT_KEY_VIRT=0 -DABT_KEY_VMID_R=1:1 -DABT_KEY_ASID_R=3:2 -DABT_VMID_W=1 -DABT_ASID_W=2 abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v ltag_map_formal.sv
+bmc: read -formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v ltag_map_formal.sv
+prep -top ltag_map_formal
+
+[files]
+../../rtl/abt_defs.vh
+../../rtl/abt_rr_arbiter.v
+../../rtl/abt_ltag_lru.v
+../../rtl/abt_ltag_map.v
+ltag_map_formal.sv

@@ -1,0 +1,31 @@
+# OpenROAD flow configuration for abt_top on ASAP7
+export PLATFORM = asap7
+export DESIGN_NAME = abt_top
+export DESIGN_NICKNAME ?= aberlour_tlb
+ABT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES = $(addprefix $(ABT_ROOT)/,$(filter %.v,$(shell cat $(ABT_ROOT)/rtl/abt.f)))
+export VERILOG_INCLUDE_DIRS = $(ABT_ROOT)/rtl
+export VERILOG_DEFINES = -D ABT_FAKERAM
+export SDC_FILE = $(ABT_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 -G GSTAGE_EN=$(ABT_GSTAGE_EN) -G XLINK_EN=$(ABT_XLINK_EN)
+ABT_GSTAGE_EN ?= 1
+ABT_XLINK_EN ?= 1
+
+# Slice arrays map to the one-port 128x64 fakeram macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
