@@ -1,0 +1,502 @@
+Aberlour-TLB architecture
+=========================
+
+Aberlour-TLB sits between the L1 TLBs of eight RV64H cores and memory. A
+lookup from a core goes through its core port to one of eight slices, picked
+by VA[14:12], and is answered three cycles later when it hits. A miss is
+parked in the miss table, merged with other misses to the same page and
+context, and walked by one of sixteen walk contexts that share a single step
+pipeline and two walk caches. Invalidations from the cores, from software
+and from the remote cluster all go through one invalidation engine, which
+retires local tags or probes the slices and restarts affected walks. The whole
+block runs on one 400 MHz clock with one synchronous reset.
+
+What the block shows at its ports and registers is specified in the
+Aberlour-TLB interface specification. This document explains how the units
+produce it, for a designer joining the team.
+
+Units
+-----
+
+::
+
+      s_core_req x8   m_core_rsp x8                      s_axil          irq
+           |               ^                                |              ^
+           v               |                                v              |
+   +-------------------------------+    fence     +-----------------------------+
+   |       abt_core_port x8        |------------->|        abt_cmd_regs         |
+   | shadows, local answers, local |  fence done  | command queue, shadows and  |
+   | tags, response slots          |<-------+     | fault records, status, irq  |
+   +-------------------------------+        |     +-----------------------------+
+      | lookup   ^ slice    ^ walk          |                 | global command
+      v          | result   | answer        |                 v
+   +----------+  |          |            +------------------------------------+
+   | abt_xbar |  |          |            |           abt_shootdown            |<--> abt_xlink <--> link
+   +----------+  |          |            | pick, scope, restart, probe, drain |---> m_l1_inv
+      | x8       |          |            +------------------------------------+
+      v          |          |               | probe    | retire      | restart
+   +----------------------+ |               |          v             |
+   |    abt_slice x8      |<----------------+    +--------------+    |
+   | ways in SRAM,        |<---- scrub ----------| abt_ltag_map |    |
+   | superpage array,     |                      | abt_scrubber |    |
+   | maintenance queue    |                      +--------------+    |
+   +----------------------+ |                                        |
+      | miss      ^ fill    |                                        |
+      v           |         |                                        |
+   +----------------------+ |                                        |
+   |    abt_miss_table    |-+                                        |
+   | 64 misses, merge,    |<---------------------------------------- +
+   | walk scheduling      |
+   +----------------------+
+      | walk start ^ walk done, fill
+      v            |
+   +----------------------+     +--------------------------------------+
+   |      abt_walker      |<--->| abt_walk_cache_vs, abt_walk_cache_g  |
+   | 16 contexts, step    |     +--------------------------------------+
+   | pipeline, PTE checks |<--->  abt_pte_port  <--->  m_axi (AR, R)
+   +----------------------+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Job
+   * - ``abt_core_port`` (x8)
+     - Decodes requests, keeps the satp, vsatp and hgatp shadows, answers
+       Bare and non-canonical lookups itself, holds the local tag of the V=0
+       and V=1 contexts, turns fences into command records and owns the
+       response register
+   * - ``abt_xbar``
+     - Grants each slice one operation per cycle
+   * - ``abt_slice`` (x8), ``abt_slice_array``, ``abt_superpage``
+     - 128 sets of 8 ways in SRAM, a 32-entry superpage array in flops, the
+       three-cycle lookup pipeline and one in-order maintenance queue
+   * - ``abt_miss_table``, ``abt_miss_age``
+     - 64 miss entries indexed by {core, ID}, merge with walks, oldest-first
+       context allocation, per-core cap of six walks, walk answers
+   * - ``abt_walker``, ``abt_walker_step``, ``abt_pte_check``
+     - Sixteen walk contexts, the shared step pipeline, PTE checks
+   * - ``abt_walk_cache_vs``, ``abt_walk_cache_g``
+     - 64-entry VS-stage non-leaf cache and 64-entry G-stage leaf cache
+   * - ``abt_pte_port``
+     - AXI4 read master, ID per walk context, lane select, error capture
+   * - ``abt_shootdown``
+     - The invalidation engine
+   * - ``abt_ltag_map``, ``abt_ltag_lru``
+     - 32 local tags and their life cycle
+   * - ``abt_scrubber``
+     - Background sweep of retired tags
+   * - ``abt_xlink``
+     - The cross-cluster link, its flits, acknowledges and restart
+   * - ``abt_cmd_regs``
+     - AXI4-Lite registers, global command queue, fault records, interrupt
+   * - ``abt_sram_1rw``, ``abt_fifo``, ``abt_rr_arbiter``
+     - RAM wrapper, FIFO and round-robin arbiter
+
+Every width, field and encoding that crosses a unit boundary is defined once
+in ``abt_defs.vh``.
+
+Main internal interfaces
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - Signals
+     - Between
+     - Contract
+   * - ``lk_*``
+     - core port, crossbar
+     - Lookup in cycle 0, {VPN, local tag, ID}. ``lk_grant`` is the slice
+       slot and is the request handshake.
+   * - ``res_*``
+     - slice, core port and miss table
+     - Registered result in cycle 2. A miss (``res_hit`` = 0) is written into
+       the miss table at the end of that cycle.
+   * - ``fill_*``, ``fill_done``
+     - walker, slice
+     - One fill per finished walk to slice VPN[2:0], issued in the same cycle
+       as the walk-done report. ``fill_done`` pulses when the fill is written
+       or dropped.
+   * - ``ws_*``, ``wd_*``
+     - miss table, walker
+     - Walk start {context, VPN, local tag} and walk done {context, result,
+       fault}. A walk done is atomic with its fill.
+   * - ``wr_*``
+     - miss table, core port
+     - Walk answers, valid/ack per core
+   * - ``rv_*``, ``ret_mask``
+     - core port, local tag map
+     - Tag resolve and the mask of every tag retiring this cycle
+   * - ``rs_valid``, ``rs_mask``, ``prot_mask``
+     - engine, miss table and walker
+     - Restart marks by local tag, and the tags of protected walks
+   * - ``prb_*``
+     - engine, slices
+     - Probe {tag mask, base VPN, pages}, ``prb_done`` per slice
+   * - ``scr_*``, ``sweep_*``
+     - scrubber, slices and map
+     - Scrub slots and sweep start and end
+   * - ``fn_*``, ``gq_*``, ``lr_*``, ``ls_*``
+     - sources, engine
+     - Command sources, handshaken only when the engine starts the command
+
+Lookup path
+-----------
+
+The slice is VPN[2:0] (VA[14:12]) and the set is VPN[9:3] (VA[21:15]). The
+eight ways of a slice hold 4 KiB entries. A way entry is 128 bits: the tag
+VPN[37:10] (28 bits), the 5-bit local tag, the 44-bit PPN, both permission
+sets and the 38-bit guest PPN. It fits two 128x64 single-port macros, so a
+slice has sixteen macros and the block 128. The valid bits (1,024 per slice)
+and the tree-PLRU bits are flops, so a probe, a scrub or a flush clears
+entries without writing SRAM. The tag keeps the full 38-bit VPN, because
+under vsatp Bare a guest lookup is a 50-bit GPA, and dropping GPA bits 49:48
+would let two guest pages share an entry.
+
+The superpage array holds 64 KiB NAPOT, 2 MiB, 1 GiB and 512 GiB entries with
+a size each. Every slice keeps its own copies, filled on demand by the walks
+that miss in that slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - Core port raises ``lk_valid``, crossbar grants, request handshake, the
+       slice drives the SRAM address of the set
+   * - 1
+     - SRAM data out, tag, local tag and valid compare on eight ways,
+       superpage compare in parallel, 8:1 select of the hit way, chosen
+       entry registered
+   * - 2
+     - Slice result registered and routed to the core port, miss written into
+       the miss table, response register loaded
+   * - 3
+     - ``m_core_rsp_valid``
+
+The accept and the SRAM address are in the same cycle, because a queue
+between them would make the latency variable. The 8:1 select must finish in
+cycle 1, because a single-port macro shows the next operation's set from
+cycle 2 on (two lookups to one slice in back-to-back cycles read different
+sets). A lookup is accepted only when it can run to the end without a stall,
+so nothing after cycle 0 waits.
+
+The crossbar gives each slice one operation per cycle, in this priority:
+maintenance (the slot stays with the queue while it asks), an urgent scrub on
+every other slot, lookups round-robin among the cores, and an ordinary scrub
+in an idle slot. A core port raises ``lk_valid`` only when it can take the
+lookup: it has a tag for the context, no fence outstanding, and a free
+response slot three cycles later. Walk and fence answers wait for a cycle that
+no lookup owns, and a waiting answer holds off the port's next request for a
+cycle when both slots in flight are taken.
+
+No set holds two valid entries with the same VPN and tag, and no superpage
+array holds two overlapping entries under one tag. A fill reads the set (or
+compares the superpage array) first and replaces a matching entry, and an
+assertion checks that at most one way hits.
+
+The core port answers Bare and non-canonical lookups itself in the same
+three-cycle slot, without a slice or a tag. This is also why every lookup can
+be accepted in the first cycle after reset.
+
+Miss path
+---------
+
+A miss is parked in its {core, ID} entry of the 64-entry miss table, which can
+never overflow because a core has at most eight IDs. Each cycle the scheduler
+takes one new miss, round-robin by core, and compares it with the sixteen
+walk contexts on the 38-bit VPN and the local tag. On a match the miss
+attaches to that walk, including one that is already answering. Otherwise it
+waits for a context.
+
+A context is IDLE, WALKING or ANSWERING. A freed context goes to the oldest
+waiting miss whose core owns fewer than six contexts, so a core waits for a
+bounded number of walk completions and the cap never locks it out. Waiting
+misses that match a newly allocated walk attach to it in the same cycle.
+Misses from two VMIDs on one guest VA have different tags and never merge.
+
+A finished walk stays matchable until its fill is written and every lookup
+accepted before the fill write has been compared against it, so a lookup that
+read the set just before the fill merges instead of walking again. A context
+frees only in a cycle in which no miss attaches to it, and an attach in that
+cycle keeps it answering.
+
+Warm walk budget, from the lookup's accept (cycle 0) to its response, with the
+150-cycle memory model. The limit is 150 + 16 = 166.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycle
+   * - Miss known in the slice
+     - 2
+   * - Miss table write, merge compare, walk allocated
+     - 3 to 4
+   * - Step pipeline select, VS-cache hit
+     - 5 to 6
+   * - ``m_axi_arvalid`` (registered)
+     - 7
+   * - R valid, 150 cycles after the AR handshake
+     - 157
+   * - PTE check, G-cache hit for the final GPA
+     - 158 to 159
+   * - Result registered, response slot taken
+     - 160
+   * - ``m_core_rsp_valid``
+     - 163
+
+Walker
+------
+
+Each of the sixteen walk contexts captures its root pointers from the map
+entry of its local tag when it starts, and has at most one memory reference
+outstanding. Its index is its AXI ID. The contexts share one step pipeline
+that takes one action per cycle:
+
+1. Select: a returned PTE, a pending start or restart, or a new walk.
+2. Step: check the PTE, look up the walk caches, and either queue the
+   context's next PTE read or pass the result to the output register.
+3. Output: the walk-done report to the miss table and the fill to the owning
+   slice in the same cycle, once that slice can take the fill.
+
+The VS-stage cache is looked up at walk start and gives the deepest cached
+level. The G-stage cache is looked up once per step for the GPA that the step
+needs translated, the table address of a VS-stage PTE or the final GPA. On a
+G-cache miss the step walks the G stage for that GPA first, so the context
+only ever waits on memory. A walk whose cached page is smaller than its
+VS-stage leaf reports the split flag of its tag to the map with its result.
+
+A restart mark for the walk's tag in the same cycle as a result suppresses the
+result: no walk done, no fill, no split flag and no cache insertion, and the
+walk starts again from its roots. A read that is outstanding at the mark is
+dropped when it returns. Insertions into the walk caches and fills are made
+only under tags that are ACTIVE and not retiring in that cycle.
+
+Walk caches
+~~~~~~~~~~~
+
+Both caches are 64-entry CAMs in flops, looked up and answered in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Cache
+     - Key
+     - Data and clearing
+   * - VS stage
+     - {local tag, level, VA prefix above the level}
+     - Host PPN of the next-level table, already translated through the G
+       stage. Also used by single-stage walks. Cleared by tag mask (retired
+       tags, and covered tags of a VA command) and by a flush.
+   * - G stage
+     - {VMID, GPA page} with the leaf size
+     - Host PPN and {D, A, U, X, W, R} of a completed G-stage leaf, for PTE
+       addresses and final GPAs alike. Cleared by VMID, by one GPA page, all
+       at once, or by a flush.
+
+Retirement alone hides nothing in the G-stage cache, because it is keyed by
+VMID, so a G-stage command clears it explicitly. A G-stage command by one GPA
+page clears the entries that contain that page, and a G-stage range of more
+than one page clears the whole VMID.
+
+Local tags
+----------
+
+A local tag names one translation context, the key {V, VMID, ASID, satp or
+vsatp mode and PPN, hgatp mode and PPN}. Keeping the root pointers in the key
+means two cores can never share a tag while they walk different tables. The
+map has 32 entries, each FREE, ACTIVE or RETIRED.
+
+::
+
+              allocate (resolve,                retire (command,
+              no ACTIVE match)                  or eviction)
+     FREE  ---------------------->  ACTIVE  ---------------------->  RETIRED
+      ^                                                                 |
+      |        a sweep started after the retirement has finished        |
+      +------------ (or a flush-all drained), and no holder left -------+
+
+A core port holds the tag of its current V=0 and V=1 contexts. A context write
+clears the affected one, and the next lookup in that mode waits while the
+port resolves it: an ACTIVE key match returns that tag, otherwise a FREE tag
+is allocated, otherwise the least recently resolved ACTIVE tag that no core
+holds is retired and the port waits for the scrubber. One port is served per
+cycle, round-robin. A port loads the answer only if the tag is still ACTIVE
+and is not retiring in that cycle. Otherwise it resolves again.
+
+A RETIRED entry keeps its fields until it is freed. It is freed when a sweep
+that started after its retirement has finished in all eight slices, or a
+flush-all has reached its drain step, and nothing holds the tag any more. The
+holders are the core port registers, lookups in slice cycles 0 to 2, miss
+table entries, walk contexts and queued fills. A fill, walk-cache insertion or
+superpage write under a tag that is not ACTIVE is dropped, so a freed and
+reused tag can never be written by an old fill.
+
+The split flag of a tag is set by a walk whose cached page is smaller than its
+VS-stage leaf. The pieces of such a leaf sit in many sets and slices, so a
+VS-stage command by address on a split tag retires the tag instead of
+probing.
+
+Scrubber
+~~~~~~~~
+
+The scrubber is idle until the map reports RETIRED tags that need a sweep. A
+sweep snapshots them as its mask and walks sets 0 to 127 in every slice, with
+a set counter per slice. In each granted slot the slice reads the set and
+clears the valid bit of every way whose tag is in the mask, except a way that
+a fill wrote after the scrub read. Superpage and walk-cache entries of
+retiring tags are cleared by mask in the retirement cycle, so the sweep only
+deals with the SRAM ways. When all eight slices are through, the mask goes
+back to the map.
+
+When no tag is FREE and a port waits, the sweep becomes urgent and takes every
+other slot of each slice, so it finishes in about 256 cycles whatever the
+lookup load.
+
+Invalidation
+------------
+
+One engine serves local fences, global commands and remote commands, one at a
+time. Inbound remote commands go first, and the fences and the global queue
+share a round-robin pointer. The engine picks a candidate and computes its
+covered tags two cycles ahead, and handshakes the source only in the cycle it
+starts the command. A candidate whose covered tags include a protected walk
+(``prot_mask``), or a global command while the link cannot take it, waits
+without a handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Work
+   * - *s*
+     - Start: source handshake. For a global command, the link takes the
+       outbound command.
+   * - *s* + 1
+     - Scope: retire the covered tags if the command retires (including a
+       split flag set in this cycle), clear the VS-cache entries of covered
+       tags, clear the G cache for a G-stage command, flush everything for
+       ALL, mark every walk under a covered tag for restart
+   * - *s* + 2
+     - Probe (address commands only): one probe into the maintenance queue of
+       all eight slices, behind any fills already queued
+   * - ...
+     - Each slice reads the owning set of each page, clears matching ways,
+       compares its superpage array and pulses ``prb_done``
+   * - last ``prb_done`` + 1 to + 3
+     - Drain: every lookup accepted before the probe finished has responded
+   * - end of drain
+     - Complete: fence done, link acknowledge or local done of a global
+       command, and the L1 broadcast for global and remote commands
+
+Retirement and restart marks share the scope cycle. This closes the race in
+which a walk sets the split flag of a tag between the engine's scope read and
+its restart marks. The engine counts a split being set in the scope cycle as
+set.
+
+Shootdown budget for a command by address, worst case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles after the accept
+   * - Scope
+     - 1
+   * - Probe queued
+     - 2
+   * - Up to four queued fills ahead (read and write slot each)
+     - 3 to 10
+   * - Probe read slot, compare, clear, ``prb_done``
+     - 11 to 13
+   * - Drain
+     - 14 to 16
+   * - Complete, fence done to the port
+     - 17
+   * - Response slot at the port, ``m_core_rsp_valid``
+     - up to 21
+
+That leaves about 19 cycles of margin against the 40-cycle bound. A command
+that retires skips the probe and completes at *s* + 4. Flush-all clears every
+valid bit, superpage entry and both walk caches in the scope cycle, retires
+every tag and completes at *s* + 4, far inside its 200-cycle bound.
+
+A range probes up to eight pages, one page per owning slice, and a longer
+range retires its contexts instead, so no command holds the engine for long.
+HFENCE.GVMA cannot find combined entries by GPA, so every G-stage command
+retires the tags of its VMID.
+
+A walk restarted four times is protected. Its tag shows in ``prot_mask`` and
+the engine does not start a command that covers it until the walk has
+answered. The walk then completes, so a stream of fences cannot starve a miss.
+
+Cross-cluster link
+------------------
+
+``abt_xlink`` turns outbound global commands into header and address flits,
+tracks up to four outstanding tags, and matches in-order acknowledges
+(``ls_acked``). Inbound flits are assembled into a command record for the
+engine (``lr_*``). The address flit is handshaken only in the cycle the engine
+starts the command, so that handshake is the accept of the command. The
+engine's completion becomes the acknowledge pulse on ``m_xlink_ack``.
+
+The link restarts after either side's reset with the ``SYNC`` exchange
+specified in the interface specification. Its message-level Murphi model is
+described in the Aberlour-TLB formal models document. The engine starts a
+global command only when the link is synced and has fewer than four commands
+outstanding, so a global command never waits inside the engine for the peer.
+
+Command and fault unit
+----------------------
+
+``abt_cmd_regs`` holds the staging registers and the 8-entry global command
+queue. It counts pushes, dequeues and completions, and counts a completion
+when both the local done and the remote acknowledge have arrived (both come
+in order). It also reads the shadows of the core ports, keeps one fault record
+per core from the fault responses, records the last AXI read error, and drives
+``irq``. A C register header for software is kept with the RTL.
+
+Reset and build options
+-----------------------
+
+Every control register is reset, including every valid bit, the PLRU bits,
+both walk caches, the map, the miss table, the walk contexts, the engine, the
+queue, the link state and all registers. SRAM contents are not reset. They
+are never read as valid, because the valid bits are flops. Ports hold their
+ready and valid outputs low during reset.
+
+``GSTAGE_EN`` = 0 removes the G-stage walk cache and the two-stage paths of
+the walker, and the core ports answer every V=1 lookup with an access fault.
+``XLINK_EN`` = 0 removes ``abt_xlink``. The link outputs are tied to zero, and
+the engine treats every global command as acknowledged remotely when it
+starts it. The four builds are linted and tested.
+
+Timing at 400 MHz
+-----------------
+
+The clock period is 2.5 ns on ASAP7. At the slow corner a 32-bit add takes
+about 1.1 ns, so each pipeline stage does at most one wide compare or one
+add. The paths we watch are these:
+
+- Cycle 0 of a lookup. The core's valid, the crossbar grant and the SRAM
+  address are in one cycle, and ``s_core_req_ready`` is combinational from
+  the request inputs. The grant is a one-hot round-robin per slice.
+- Cycle 1 of a lookup. Macro clock-to-output, eight 28-bit tag compares, the
+  superpage compare of 32 entries and the 8:1 select share the cycle.
+- The walk caches. A 64-entry CAM compare and a priority pick of the deepest
+  level fit one cycle. Insertion is registered.
+- The engine. Covered tags are computed a cycle before the start from
+  registered map state, so the scope cycle only applies masks.
+
+Ports carry separate minimum and maximum delays in the SDC. Every output is
+registered except the ready outputs named in the interface specification.

@@ -1,0 +1,161 @@
+Aberlour-TLB design review
+==========================
+
+The plan was reviewed before any design work by working concrete cases through
+it, and reviewed again after the cross-unit decisions were fixed. Each row
+below is a case that broke the plan, the fix that went into the design, and
+the test or run that covers it. The fixes are part of the Aberlour-TLB
+architecture document and the Aberlour-TLB interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 8 28 23
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A second core's miss attaches to a finished walk in the cycle that walk
+       frees its context. The context is reused for another page, and the
+       miss gets that page's translation or no answer at all.
+     - High
+     - A context frees only in a cycle with no attach, and an attach in that
+       cycle keeps it answering.
+     - planned: directed attach in the last answering cycle, plus the
+       one-response-per-miss assertion with VPN check
+   * - R2
+     - A lookup reads the set one cycle before a fill is written, misses,
+       finds the context already freed and starts a second walk. The second
+       fill leaves two valid entries with one tag in the set.
+     - Medium
+     - A finished walk stays matchable until its fill is written and every
+       earlier lookup has been compared. A fill replaces a matching way.
+       Waiting misses attach to a new walk. At most one way hits (assertion).
+     - planned: lookup accepted in the fill cycle with the read count checked
+       against the model, and the one-hot hit assertion under random traffic
+   * - R3
+     - A core resolves its context to tag 9 in the cycle a fence retires tag
+       9. The port keeps tag 9, hits covered entries after the acknowledge,
+       and later hits another process's entries once tag 9 is reused.
+     - High
+     - A port loads a resolved tag only if it is ACTIVE and not retiring in
+       that cycle. Core port registers count as tag holders.
+     - planned: resolve aligned with an ASID fence, plus a checker that no
+       lookup after an acknowledge carries a retired tag, and the Murphi
+       pipeline model
+   * - R4
+     - A lookup accepted one cycle before a flush-all carries tag 7. The
+       flush frees tag 7 at once, another context gets it, and the lookup's
+       miss then walks or merges under the other context.
+     - High
+     - Lookups in slice cycles 0 to 2 hold their tag. A flush-all counts as
+       a finished sweep only at its drain step.
+     - planned: flush-all on back-to-back lookups with a context switch right
+       after, and the Murphi pipeline model
+   * - R5
+     - HFENCE.GVMA by VMID or for all VMIDs retires the guest tags but leaves
+       the G-stage cache, which is keyed by VMID. The next walk uses the old
+       G-stage leaf and fills a stale host page.
+     - High
+     - A G-stage command clears the G-cache entries of its VMID (or all) in
+       the retirement cycle.
+     - planned: hypervisor remaps a guest page, issues HFENCE.GVMA by VMID
+       and by all, and the model checks the next translation
+   * - R6
+     - A miss waiting under tag 3 is walked after an ASID fence retired tag 3.
+       The walk uses tag 3's VS-cache entries, reads a freed table and
+       answers after the acknowledge.
+     - High
+     - Retirement clears the VS-cache and superpage entries of the retired
+       tags in the same cycle, and insertions under a tag that is not ACTIVE
+       are dropped.
+     - planned: core at its walk cap with a waiting miss while a non-leaf PTE
+       changes and an ASID fence is issued
+   * - R7
+     - A guest 2 MiB page over 4 KiB G-stage pages is cached as many 4 KiB
+       entries in several slices. A VA fence for the 2 MiB page probes one set
+       and leaves the other pieces, which hit after the acknowledge.
+     - High
+     - A walk whose cached page is smaller than its VS leaf marks its tag
+       split. A VS-stage command by address on a split tag retires the tag.
+     - planned: split guest superpages (2 MiB over 4 KiB, 64 KiB over 4 KiB,
+       2 MiB over 64 KiB) followed by VA fences, every piece checked by the
+       model
+   * - R8
+     - After a reset in mid-traffic, an AXI read beat or a link acknowledge
+       from before the reset matches a new walk or command with the same ID
+       or tag.
+     - High
+     - The cores and the AXI fabric are reset with the block. After a reset
+       the link drains for a fixed time, dropping everything it receives,
+       then restarts with SYNC and SYNC_ACK, and the peer resends the
+       commands it had not seen acknowledged.
+     - planned: reset in traffic with the memory model reset too, reset of
+       the block alone with the remote model running, and the Murphi link
+       model with a reset rule
+   * - R9
+     - Two lookups to one slice in consecutive cycles. The second read
+       replaces the macro outputs before the first lookup's data select in
+       cycle 2, so the first lookup returns the other set's data.
+     - High
+     - The 8:1 select of the hit way is done in cycle 1 and only the chosen
+       entry is registered.
+     - planned: back-to-back lookups to one slice and different sets every
+       cycle, checked by the model, and the cycle-1 path in synthesis
+   * - R10
+     - The 12-cycle shootdown budget left out the remote leg and the queue
+       wait. A busy remote engine or a long range delays the acknowledge, and
+       four queued flush-alls can pass 200 cycles.
+     - High
+     - Remote commands start first. A global command's flits go out when it
+       starts. Ranges probe at most 8 pages. The bound runs from the engine's
+       start of the command (a dequeue for a global command) to this block's
+       own acknowledge.
+     - planned: shootdown bound under full lookup and walk load with every
+       source busy, each command measured against 40 and 200 cycles
+   * - R11
+     - Free contexts go round-robin by core. With fixed walk lengths the
+       phase can repeat so that one core never gets a context.
+     - Medium
+     - A freed context goes to the oldest waiting miss whose core is under
+       its cap.
+     - planned: seven cores saturate the walk slots while one waits, with a
+       bound on its wait and the walk-bound invariant
+   * - R12
+     - A VS-stage VA shootdown retires a split guest superpage in this block,
+       but the L1s of the cores still hold pieces of it, which they cannot
+       find by guest VA, and keep hitting them after the acknowledge.
+     - High
+     - The L1 broadcast of a VS-stage command by address is widened to its
+       whole ASID and VMID context. On its own HFENCE.VVMA by address, a
+       core's L1 drops the whole context.
+     - planned: split guest superpage cached in the L1 model, then a global
+       and a remote VS-stage VA command, checked on every piece
+   * - R13
+     - Under vsatp Bare a guest lookup is a 50-bit GPA. Tags and merge
+       compares that keep only VPN bits 35:0 let GPAs that differ in bits
+       49:48 share an entry or a walk.
+     - High
+     - Tags keep VPN[37:10] and every merge and probe compare uses the full
+       38-bit VPN.
+     - planned: vsatp Bare lookups to GPAs that differ only in bits 49:48,
+       from one and from two cores
+   * - R14
+     - A stream of fences that cover a walk's context restarts it forever, so
+       its misses are never answered.
+     - Medium
+     - After four restarts a walk is protected, and the engine holds off
+       commands that cover it until it has answered.
+     - planned: fence storm on one context while its miss walks, with the
+       walk-bound invariant and a bound on the miss's answer
+   * - R15
+     - A walk sets the split flag of a tag after the engine has read its
+       scope but before it marks walks for restart. The command probes, the
+       walk is not restarted, and its split pieces survive the acknowledge.
+     - High
+     - Scope read, retirement and restart marks happen in one cycle, and a
+       split being set in that cycle counts as set.
+     - planned: VS-stage VA fence timed to land on the cycle a split walk
+       finishes, swept over offsets, and the Murphi pipeline model

@@ -1,0 +1,449 @@
+Aberlour-TLB verification plan
+==============================
+
+We verify the block at the top level against one transaction-level reference
+model, with unit testbenches only for the units that are hardest to reach
+from the ports (the local tag map, the miss table, the invalidation engine and
+the link). The model and the tests are written from the Aberlour-TLB
+interface specification by engineers who have not read the RTL. When the
+model and the RTL disagree, the specification decides which one is fixed.
+Expected values never come from the RTL.
+
+Testbench
+---------
+
+The top-level testbench is SystemVerilog and runs in Verilator with
+assertions on. It contains these behavioral models:
+
+- Eight cores, each with a small L1 TLB model. A core issues lookups, fences
+  and context writes with random valid timing, keeps up to eight IDs
+  outstanding, installs every translation it receives and applies the L1
+  broadcast and its own fences as the specification requires.
+- A memory model holding page tables built by the testbench page-table
+  generator. It answers each read 150 cycles after the AR handshake, out of
+  order across IDs, with optional random AR and R backpressure and injected
+  error responses.
+- An OS and hypervisor agent that edits PTEs in the memory model and then
+  issues local fences on a core or global commands over AXI4-Lite.
+- A remote cluster on the link, with its own engine model, random flit
+  backpressure, random acknowledge delay and its own reset.
+
+Every test prints ``TEST PASS <name>`` or ``TEST FAIL <name>: <reason>`` as
+its last line, exits non-zero on failure, has a cycle watchdog, and uses
+fixed seeds. A check that cannot run counts as a failure. Measured targets
+are printed as ``FIGURE`` lines.
+
+Reference model
+---------------
+
+The model translates with the rules of the interface specification
+(Translation) and keeps, for every PTE in the memory model, the history of its
+values with the cycle of each write. For every command it records the accept
+and acknowledge cycles and its scope. It predicts:
+
+- for every lookup response, the set of legal answers under the legality rule
+  of the interface specification (Ordering, Lookups and invalidations), and
+  whether it must arrive exactly three cycles after the accept
+- the local answers of the core ports, exactly
+- fault kind, ``gpa`` and ``implicit`` for every fault, exactly for the PTE
+  values chosen
+- the FENCE response, the L1 broadcast with its widening, and the acknowledge
+  of every command
+- every register value, including counters, status bits and fault records
+- the flits and acknowledges on the link
+
+A response is accepted when it matches one element of its legal set. The set
+is built by walking the page tables once for every combination of PTE values
+that the rule allows, which stays small because a test changes few PTEs at a
+time. Over-invalidation is always legal, so the model never predicts a hit.
+It only checks that a hit returns a legal translation in three cycles.
+
+The model also counts memory reads per walk, so tests can check coalescing: a
+group of outstanding misses to one page and context costs at most one walk's
+reads, unless an invalidation restarted it.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Checker
+   * - Once a command is acknowledged, no lookup accepted afterward, and no
+       response delivered afterward, uses a translation it covered
+     - Model legality check on every response. An SVA checker in the core
+       port asserts that no lookup accepted after a retirement carries the
+       retired tag, and a slice checker asserts that no probe-covered entry
+       hits after its ``prb_done``.
+   * - Every lookup and fence gets exactly one response with its own ID
+     - Model scoreboard (outstanding set per core, empty at the end of every
+       test), and an SVA in the miss table that every miss entry is answered
+       once with its own VPN
+   * - Every walk finishes or restarts within 24 x (L + 32) cycles
+     - SVA per walk context from start to walk done or restart mark, with L
+       set by the test from its memory settings
+   * - A hit or local answer arrives exactly three cycles after its accept
+     - Model, on every response with ``hit`` = 1
+   * - At most one way or superpage entry hits
+     - SVA in the slice
+   * - Acknowledge within 40 cycles, or 200 for stage ALL
+     - Monitor on the fence response, ``m_xlink_ack`` and ``m_l1_inv_valid``
+       against the accept of each command
+   * - Handshake rules (valid held until ready, stable payload, no valid or
+       ready during reset)
+     - SVA on every port and every internal valid/ready pair
+   * - Link rules (at most four outstanding, acknowledges in order, no flit
+       between a header and its address)
+     - SVA in ``abt_xlink`` and in the remote cluster model
+   * - No FIFO overflow or underflow
+     - SVA bound to ``abt_fifo``
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Target
+     - Limit
+     - How it is measured
+   * - Hit latency
+     - Exactly 3 cycles
+     - Every hit and local answer in every test, including the full-load
+       random tests
+   * - Warm nested miss
+     - 166 cycles
+     - Directed test with a 150-cycle memory, no other traffic, and both walk
+       caches warmed by a first walk of a neighbouring page. Accept to
+       response.
+   * - VA, range, ASID, VMID and GPA shootdown
+     - 40 cycles
+     - Every command in the shootdown-bound test, with all eight cores
+       issuing lookups, sixteen walks in flight and every source busy.
+       Accept to acknowledge as the interface specification defines them.
+   * - Flush-all
+     - 200 cycles
+     - As above, for stage ALL
+   * - Walk bound
+     - 24 x (L + 32) cycles
+     - Invariant above, in every test
+
+Each test that measures a target prints the worst case as a ``FIGURE`` line.
+A missed target is a failing test.
+
+Directed tests
+--------------
+
+The names below give the intent of each test.
+
+Review cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Case
+     - Test
+     - Scenario
+   * - R1
+     - ``attach_on_context_free``
+     - A second core's miss arrives in the last answering cycle of a walk
+   * - R2
+     - ``lookup_in_fill_cycle``
+     - Lookups accepted around the fill write, read count checked
+   * - R3
+     - ``resolve_during_retire``
+     - A tag resolve lands in the cycle an ASID fence retires that tag
+   * - R4
+     - ``flush_on_back_to_back_lookups``
+     - Flush-all during back-to-back lookups, context switch right after
+   * - R5
+     - ``gstage_remap_gvma``
+     - Guest page remapped in the G stage, HFENCE.GVMA by VMID and by all
+   * - R6
+     - ``waiting_miss_after_asid_fence``
+     - Core at its walk cap with a waiting miss, non-leaf PTE changed, ASID
+       fence
+   * - R7
+     - ``split_superpage_va_fence``
+     - 2 MiB over 4 KiB, 64 KiB over 4 KiB and 2 MiB over 64 KiB, then VA
+       fences, every piece checked
+   * - R8
+     - ``reset_in_traffic``, ``reset_block_only``
+     - Reset with the memory model, and reset of the block alone while the
+       remote cluster keeps running
+   * - R9
+     - ``same_slice_back_to_back``
+     - Lookups to one slice and different sets in every cycle
+   * - R10
+     - ``shootdown_bound_full_load``
+     - Every source busy under full lookup and walk load
+   * - R11
+     - ``walk_slot_starvation``
+     - Seven cores saturate the walk contexts while one waits
+   * - R12
+     - ``split_superpage_l1_widening``
+     - Split guest superpage held in the L1 models, then a global and a
+       remote VS-stage VA command, and a local HFENCE.VVMA by address
+   * - R13
+     - ``gpa_bits_49_48``
+     - vsatp Bare lookups to GPAs that differ only in bits 49:48, from one
+       and from two cores
+   * - R14
+     - ``fence_storm_restart_limit``
+     - Fences covering one context in every cycle while its miss walks
+   * - R15
+     - ``split_in_scope_cycle``
+     - A VS-stage VA fence swept over offsets around the cycle a split walk
+       finishes
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Scenario
+   * - ``inval_on_leaf_return``
+     - An invalidation accepted in each cycle from eight before to eight after
+       the R beat of a leaf PTE, for a single-stage and a two-stage walk
+   * - ``two_vmids_one_gva``
+     - Two cores miss on one guest VA under two VMIDs at once. Two walks, two
+       correct translations.
+   * - ``gstage_fault_on_vs_pte``
+     - G-stage fault while translating the address of a VS-stage PTE at each
+       level, checking ``implicit`` = 1 and the PTE's GPA
+   * - ``misaligned_superpage``
+     - Misaligned leaves at levels 1 to 3 and bad NAPOT encodings, in both
+       stages
+   * - ``tag_exhaustion``
+     - More than 32 contexts in rotation while retirements keep the scrubber
+       behind, so ports wait for urgent sweeps
+   * - ``pte_checks``
+     - Each check of the PTE check table alone, in each stage, with the
+       expected fault kind
+   * - ``bare_combinations``
+     - Every row of the modes table, including non-canonical VAs, VA bits
+       63:56 and GPA bits 63:50
+   * - ``gpa_high_bits``
+     - VS-stage PTEs and leaves with GPA bits 55:50 set, under hgatp Sv48x4
+       and under hgatp Bare
+   * - ``axi_error_each_stage``
+     - SLVERR, DECERR and EXOKAY on a VS-stage read, a G-stage read and a
+       read whose walk was restarted
+   * - ``page_sizes``
+     - Every page size in each stage, with the cached size and the merged
+       PPN checked
+   * - ``warm_nested_miss``
+     - The warm-miss target
+   * - ``response_slot_contention``
+     - Continuous hits on a core while walk answers and a fence response wait
+   * - ``ctxw_ordering``
+     - Lookups just before and after a context write, and unsupported modes
+   * - ``reserved_encodings``
+     - Request op 3, fence kind 3 and context-write kind 3
+   * - ``coalesce_same_page``
+     - Misses to one page from one core (several IDs) and from all cores,
+       read count checked
+   * - ``global_queue_full``
+     - Nine pushes without a dequeue, overflow status and SLVERR
+   * - ``link_crossing``
+     - Commands in both directions at once, four outstanding each way
+   * - ``link_remote_reset``
+     - The remote cluster resets with commands outstanding both ways, half a
+       command on the wire, and acknowledges in flight
+   * - ``protected_walk_holdoff``
+     - A fourth restart protects a walk and a remote command waits on its
+       address flit
+
+Reset tests
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Scenario
+   * - ``reset_in_traffic``
+     - Reset while every interface is busy, with cores, L1 models and memory
+       reset too, then full traffic again
+   * - ``reset_first_cycle_access``
+     - A request on every port in the first cycle after reset: a lookup, a
+       context write, a fence, an AXI4-Lite read and write, an inbound flit
+   * - ``reset_block_only``
+     - The block resets while the remote cluster keeps running and resends
+   * - ``reset_during_sync``
+     - Either side resets again during the SYNC exchange
+   * - ``reset_one_cycle``
+     - A one-cycle reset pulse in mid-traffic
+   * - ``reset_outputs_low``
+     - Every ready and valid output low for every cycle of reset
+
+Every test starts from random flop values (Verilator's random reset with a
+fixed seed), so nothing may rely on initial values.
+
+Register tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Scenario
+   * - ``reg_reset_values``
+     - Every register after reset, for each build
+   * - ``reg_access_rules``
+     - RW read-back, writes to RO registers, unmapped offsets, reads of
+       ``CMD_PUSH``, address bits 1:0 and ``wstrb`` ignored
+   * - ``reg_w1c_set_wins``
+     - ``IRQ_STATUS`` and ``CTXW_STATUS`` cleared in the cycle an event sets
+       them
+   * - ``reg_fault_records``
+     - Fault records from local and walk faults on each core, clearing, and
+       a fault in the clearing cycle
+   * - ``reg_irq``
+     - ``irq`` against every enable and status bit
+   * - ``reg_done_count``
+     - ``DONE_COUNT`` with remote acknowledges early, late and after a link
+       restart
+   * - ``reg_channel_order``
+     - W before AW, AW before W, and back-to-back reads and writes
+
+Build options
+~~~~~~~~~~~~~
+
+Each of the four builds runs the smoke test, the register tests and a short
+random test. ``no_gstage`` checks that every V=1 lookup gets an access fault
+and that HFENCE fences complete. ``no_link`` checks that the link outputs stay
+zero, that global commands complete locally and that ``LINK_STATUS`` and
+``CAP`` read as specified.
+
+Random tests
+------------
+
+Random tests run all eight cores at once with a mix of lookups over a working
+set that overflows the TLB, context switches, local fences, PTE edits followed
+by shootdowns, global commands and remote commands. Memory latency is 150
+cycles with random AR and R backpressure, and the link partner applies random
+backpressure and acknowledge delay. Each test has eight fixed seeds, and some
+seeds add resets in mid-traffic of the block, of the remote cluster or both.
+The full-load random test also measures the hit latency and the shootdown
+bounds.
+
+Cover points
+------------
+
+Coverage is collected with Verilator's line, branch and user coverage. The
+target is 90% of RTL lines and branches, with every exclusion given a reason.
+These cover points must each be hit:
+
+- a hit in every slice and way, and a superpage hit of every size
+- a miss merged with a walk from the same core, another core, and an
+  answering walk
+- a core at its cap of six walks, and an oldest-first grant to a capped core
+- a restart of a walking and of an answering context, a restart in the cycle
+  of a leaf return, and a protected walk holding off a command
+- each reason to retire (ALL, context-wide, G stage, long range, split, split
+  set in the scope cycle) and a probe of 1 and of 8 pages
+- an urgent sweep, a tag eviction, and a scrub that skips a way filled after
+  its read
+- every fault kind in every stage, with and without ``implicit``, and every
+  PTE check
+- every mode combination of the modes table
+- every RRESP value
+- a full global queue, four outstanding link commands each way, a ``SYNC``
+  with half a command received, a resend, and an acknowledge dropped before
+  ``SYNC_ACK``
+- every register access kind (read, write, W1C, SLVERR)
+
+Formal properties
+-----------------
+
+SymbiYosys proves at small sizes what simulation reaches least easily. Each
+property is written as an immediate assertion or a single-expression clocked
+assertion for Yosys, and again as concurrent SVA for Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Properties
+   * - ``abt_ltag_map``
+     - A port never loads a tag that is retiring or not ACTIVE. A tag is never
+       FREE while any holder has it. At most one port is answered per cycle.
+   * - ``abt_miss_table``
+     - Every miss entry is answered once. A context never frees in a cycle
+       with an attach. A core never owns more than six contexts.
+   * - ``abt_shootdown``
+     - A source is handshaken only in a start cycle. Completion never comes
+       before the drain. Restart marks and retirement share the scope cycle.
+   * - ``abt_xlink``
+     - At most four commands outstanding, acknowledges matched in order, no
+       flit between a header and its address.
+   * - ``abt_slice``
+     - At most one way hits. No lookup stalls after its grant.
+   * - ``abt_fifo``
+     - Nothing is lost or duplicated, and order is kept.
+
+A property is proved by induction at reduced sizes (for example four and
+eight local tags) and checked to a bound at full size. Each result states the
+sizes and the depth it reached.
+
+Murphi models
+-------------
+
+Two Murphi models are run with rumur (``make model``), each at the smallest
+size at which requests collide. The message model of the link checks the
+restart handshake, in-order acknowledges, resends and the no-stale property
+across resets of either side. The pipeline model checks the shootdown engine
+against tag resolve, walk results, split flags and fills, cycle by cycle. What
+each model covers and leaves out, and the decisions they forced, are in the
+Aberlour-TLB formal models document. Every counterexample found becomes a
+directed test.
+
+QEMU cross-check
+----------------
+
+Spike is not served by the package registries we can reach, so we use QEMU's
+riscv64 system emulator with the hypervisor extension (Debian package
+qemu-system-riscv), the nearest served simulator. Page-table images and access
+lists written by the testbench generator are compiled with
+gcc-riscv64-unknown-elf into bare-metal programs for the virt machine
+(``-cpu rv64,h=true``). A program sets satp, vsatp and hgatp, performs each
+access of its list (in VS mode or with HLV for guest accesses), and records
+the loaded value or the trap cause, stval, htval and the implicit flag from
+the trap. The reference model translates the same list, and the two results
+must agree on every access.
+
+The programs set A and D in every leaf and give loads R permission, so the
+checks that stay with the L1 do not fire in QEMU. QEMU reports a guest-page
+fault address as htval (the GPA shifted right by two), which we compare with
+``gpa``.
+
+Mutants
+-------
+
+Thirty one-line RTL faults are drawn once with shuf across the units, half of
+them in control logic. A script applies each fault from a fixed list of
+operators to a copy of the RTL and runs the test that is meant to catch it.
+The table of old text, new text and catching test is committed before any
+run. A row leaves the table only if it does not build or its line is gone,
+and later draws only add rows. A surviving mutant gets a new test or is
+proved equivalent with eqy or mcy, and at most two are waived, each with a
+reason.
+
+Status
+------
+
+This plan lists what the suite must contain. Which tests exist, which pass,
+the measured figures and the known issues are recorded in the results table
+of the README, which says what was run and what was not.
