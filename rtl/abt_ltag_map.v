@@ -1,5 +1,11 @@
 `include "abt_defs.vh"
 
+// Map from translation contexts to the 32 local tags, and the life cycle of
+// each tag (FREE, ACTIVE, RETIRED). One core port is resolved per cycle: a
+// context that matches an ACTIVE key gets that tag, otherwise a FREE tag is
+// allocated, otherwise the least recently resolved tag that no core holds is
+// retired and the port waits. A RETIRED tag is freed once a sweep (or a
+// flush-all) has passed over it and nothing holds it any more.
 module abt_ltag_map (
     input wire clk,
     input wire rst_n,
@@ -28,8 +34,8 @@ module abt_ltag_map (
     output wire [`ABT_NLTAG-1:0] ret_mask,
 
     // key read for the walker
-    input wire [`ABT_LTAG_W-1:0] mr_ltag,
-    output wire [`ABT_KEY_W-1:0] mr_key,
+    input  wire [`ABT_LTAG_W-1:0] mr_ltag,
+    output wire [ `ABT_KEY_W-1:0] mr_key,
 
     // split flag from the walker
     input wire split_valid,
@@ -45,5 +51,274 @@ module abt_ltag_map (
     // status
     output wire [`ABT_NLTAG-1:0] ltag_free
 );
+
+  localparam integer NTAG = `ABT_NLTAG;
+  localparam integer NPORT = `ABT_NCORE;
+  localparam integer NSLICE = `ABT_NSLICE;
+  localparam integer TAG_W = `ABT_LTAG_W;
+  localparam integer KEY_W = `ABT_KEY_W;
+  localparam integer VMID_W = `ABT_VMID_W;
+  localparam integer ASID_W = `ABT_ASID_W;
+
+  // A flush-all raises flush_swept three cycles after the cycle in which it
+  // cleared the arrays and retired every tag. Only tags retired at or before
+  // that clear may count it, so each RETIRED tag keeps a saturating age.
+  localparam [1:0] AGE_FLUSHED = 2'd3;
+
+  // Tag state
+  reg [NTAG-1:0] active_reg;
+  reg [NTAG-1:0] retired_reg;
+  reg [NTAG-1:0] swept_reg;
+  reg [NTAG-1:0] split_reg;
+  reg [NTAG-1:0] hold_reg;
+  wire [NTAG*KEY_W-1:0] key_flat;
+
+  // Resolve stage and waiting ports
+  reg sel_valid_reg;
+  reg [NPORT-1:0] sel_port_reg;
+  reg [NPORT-1:0] wait_reg;
+  reg [NPORT-1:0] claim_reg;
+  reg evict_valid_reg;
+  reg [NTAG-1:0] evict_mask_reg;
+
+  wire [NTAG-1:0] free_vec;
+  wire [NTAG-1:0] engine_ret;
+  wire [NTAG-1:0] evicting;
+  wire [NTAG-1:0] retiring;
+  wire [NTAG-1:0] blocked;
+
+  wire [NPORT-1:0] pick;
+  wire sel_live;
+  reg [KEY_W-1:0] sel_key;
+  wire [NTAG-1:0] key_match;
+  wire [NTAG-1:0] hit_vec;
+  wire hit;
+  wire ack;
+  wire [TAG_W-1:0] hit_ltag;
+  wire miss_free;
+  wire miss_full;
+  wire [NTAG-1:0] alloc_vec;
+  wire [NTAG-1:0] alloc_now;
+  wire evict_start;
+  wire evict_now;
+  wire [NTAG-1:0] touch_vec;
+
+  wire [NTAG-1:0] hold_now;
+  wire [NTAG-1:0] port_hold_any;
+  wire [NTAG-1:0] evict_cand;
+  wire [NTAG-1:0] evict_vec;
+  wire [NTAG-1:0] split_set;
+  wire [NTAG-1:0] sweep_count;
+  wire [NTAG-1:0] flush_count;
+  wire [NTAG-1:0] free_now;
+
+  integer i;
+  genvar t;
+  genvar u;
+
+  assign free_vec = ~active_reg & ~retired_reg;
+
+  // Retirements this cycle. Acks and ltag_active treat every tag in the
+  // engine's scope as retiring, whether or not rt_valid comes. The engine's
+  // split decision arrives late in the cycle, so it only reaches ret_mask and
+  // the state registers.
+  assign evicting = (rst_n & evict_valid_reg) ? (evict_mask_reg & active_reg) : {NTAG{1'b0}};
+  assign engine_ret = rt_valid ? (rt_mask & active_reg) : {NTAG{1'b0}};
+  assign retiring = engine_ret | evicting;
+  assign blocked = rt_mask | evicting;
+  assign ret_mask = retiring;
+  assign ltag_active = active_reg & ~blocked;
+
+  // Port pick for next cycle
+  abt_rr_arbiter #(
+      .N(NPORT)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rv_req),
+      .advance(~miss_free),
+      .grant(pick)
+  );
+
+  // Key compare of the selected port
+  assign sel_live = rst_n & sel_valid_reg & |(rv_req & sel_port_reg);
+
+  always @(*) begin
+    sel_key = {KEY_W{1'b0}};
+    for (i = 0; i < NPORT; i = i + 1) begin
+      if (sel_port_reg[i]) begin
+        sel_key = sel_key | rv_key[i*KEY_W+:KEY_W];
+      end
+    end
+  end
+
+  assign hit_vec = active_reg & key_match;
+  assign hit = |hit_vec;
+
+  // A port never loads a tag that is retiring in the same cycle.
+  assign ack = sel_live & |(hit_vec & ~blocked);
+  assign rv_ack = ack ? sel_port_reg : {NPORT{1'b0}};
+  assign rv_ltag = hit_ltag;
+
+  generate
+    for (u = 0; u < TAG_W; u = u + 1) begin : g_encode
+      wire [NTAG-1:0] bit_set;
+      for (t = 0; t < NTAG; t = t + 1) begin : g_tag
+        assign bit_set[t] = hit_vec[t] & ((t >> u) % 2 == 1);
+      end
+      assign hit_ltag[u] = |bit_set;
+    end
+  endgenerate
+
+  // Allocation of the lowest free tag
+  assign alloc_vec   = free_vec & ~(free_vec -{{(NTAG - 1) {1'b0}}, 1'b1});
+  assign miss_free   = sel_live & ~hit & |free_vec;
+  assign miss_full   = sel_live & ~hit & ~|free_vec;
+  assign alloc_now   = miss_free ? alloc_vec : {NTAG{1'b0}};
+
+  // Eviction, one per waiting port
+  assign evict_start = miss_full & ~|(claim_reg & sel_port_reg) & ~evict_valid_reg;
+  assign evict_now   = evict_start & |evict_cand;
+  assign touch_vec   = ack ? hit_vec : alloc_now;
+
+  // Holders of every tag
+  generate
+    for (t = 0; t < NTAG; t = t + 1) begin : g_hold
+      wire [ NPORT-1:0] port_bits;
+      wire [NSLICE-1:0] slice_bits;
+      for (u = 0; u < NPORT; u = u + 1) begin : g_port
+        assign port_bits[u] = port_hold[u*NTAG+t];
+      end
+      for (u = 0; u < NSLICE; u = u + 1) begin : g_slice
+        assign slice_bits[u] = slice_hold[u*NTAG+t];
+      end
+      assign port_hold_any[t] = |port_bits;
+      assign hold_now[t] = |port_bits | |slice_bits | miss_hold[t];
+    end
+  endgenerate
+
+  // Least recently resolved tag that no core port holds
+  assign evict_cand = active_reg & ~port_hold_any & ~blocked;
+
+  abt_ltag_lru #(
+      .N(NTAG)
+  ) u_lru (
+      .clk(clk),
+      .rst_n(rst_n),
+      .touch(touch_vec),
+      .cand(evict_cand),
+      .oldest(evict_vec)
+  );
+
+  // Sweep and flush credit
+  assign sweep_count = sweep_done ? sweep_mask : {NTAG{1'b0}};
+  assign free_now = retired_reg & swept_reg & ~hold_reg;
+
+  // Tag state update
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= {NTAG{1'b0}};
+      retired_reg <= {NTAG{1'b0}};
+      swept_reg <= {NTAG{1'b0}};
+      split_reg <= {NTAG{1'b0}};
+      hold_reg <= {NTAG{1'b0}};
+    end else begin
+      active_reg <= (active_reg & ~retiring) | alloc_now;
+      retired_reg <= (retired_reg & ~free_now) | retiring;
+      swept_reg <= retired_reg & ~free_now & (swept_reg | sweep_count | flush_count);
+      split_reg <= (split_reg | split_set) & ~alloc_now;
+      hold_reg <= hold_now;
+    end
+  end
+
+  // Entries
+  generate
+    for (t = 0; t < NTAG; t = t + 1) begin : g_entry
+      reg [1:0] age_reg;
+      reg [KEY_W-1:0] key_reg;
+
+      // A tag still in the mask of a running sweep waits for that sweep,
+      // because freeing it now would let the sweep's done credit a later
+      // retirement of the same tag.
+      assign flush_count[t] = flush_swept && age_reg == AGE_FLUSHED && !sweep_mask[t];
+      assign split_set[t] = split_valid && split_ltag == t;
+      assign key_match[t] = key_reg == sel_key;
+      assign key_flat[t*KEY_W+:KEY_W] = key_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          age_reg <= 2'd0;
+        end else if (retiring[t]) begin
+          age_reg <= 2'd1;
+        end else if (retired_reg[t] && age_reg != AGE_FLUSHED) begin
+          age_reg <= age_reg + 2'd1;
+        end
+      end
+
+      // Keys are data and go without reset. The lowest FREE entry takes the
+      // selected key in every resolve cycle, hit or not, so the write enable
+      // does not wait for the compare. Fields of a FREE entry are never used.
+      always @(posedge clk) begin
+        if (sel_live && alloc_vec[t]) begin
+          key_reg <= sel_key;
+        end
+      end
+
+      assign ent_virt[t] = key_reg[`ABT_KEY_VIRT] & ~free_vec[t];
+      assign ent_vmid[t*VMID_W+:VMID_W] = key_reg[`ABT_KEY_VMID_R] & {VMID_W{~free_vec[t]}};
+      assign ent_asid[t*ASID_W+:ASID_W] = key_reg[`ABT_KEY_ASID_R] & {ASID_W{~free_vec[t]}};
+    end
+  endgenerate
+
+  // Resolve stage. A port that allocated stays selected for one more cycle,
+  // in which its new entry is ACTIVE and the ack goes through the same
+  // checks as any other hit.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_reg <= 1'b0;
+      sel_port_reg  <= {NPORT{1'b0}};
+    end else if (miss_free) begin
+      sel_valid_reg <= 1'b1;
+    end else begin
+      sel_valid_reg <= |rv_req;
+      sel_port_reg  <= pick;
+    end
+  end
+
+  // Waiting ports and their evictions
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg <= {NPORT{1'b0}};
+      claim_reg <= {NPORT{1'b0}};
+      evict_valid_reg <= 1'b0;
+      evict_mask_reg <= {NTAG{1'b0}};
+    end else begin
+      wait_reg <= (wait_reg | (miss_full ? sel_port_reg : {NPORT{1'b0}})) & rv_req & ~rv_ack;
+      claim_reg <= (claim_reg | (evict_now ? sel_port_reg : {NPORT{1'b0}})) & rv_req & ~rv_ack;
+      evict_valid_reg <= evict_now;
+      evict_mask_reg <= evict_vec;
+    end
+  end
+
+  assign tag_wait   = rst_n & |wait_reg;
+
+  assign ent_split  = split_reg & ~free_vec;
+  assign sweep_need = retired_reg & ~swept_reg;
+  assign ltag_free  = free_vec;
+
+  // Key read for the walker
+  wire [(NTAG+1)*KEY_W-1:0] mr_chain;
+  assign mr_chain[KEY_W-1:0] = {KEY_W{1'b0}};
+
+  generate
+    for (t = 0; t < NTAG; t = t + 1) begin : g_read
+      wire pick_read;
+      assign pick_read = mr_ltag == t && !free_vec[t];
+      assign mr_chain[(t+1)*KEY_W+:KEY_W] = mr_chain[t*KEY_W+:KEY_W]
+          | (key_flat[t*KEY_W+:KEY_W] & {KEY_W{pick_read}});
+    end
+  endgenerate
+
+  assign mr_key = mr_chain[NTAG*KEY_W+:KEY_W];
 
 endmodule

@@ -20,6 +20,7 @@ module abt_rr_arbiter #(
   wire [N-1:0] req_high;
   wire use_high;
   integer i;
+  integer j;
 
   assign req_high = req & mask_reg;
   assign use_high = |req_high;
@@ -41,8 +42,8 @@ module abt_rr_arbiter #(
   // next pointer sits just above the winner
   always @(*) begin
     mask_next[0] = 1'b0;
-    for (i = 1; i < N; i = i + 1) begin
-      mask_next[i] = mask_next[i-1] | grant[i-1];
+    for (j = 1; j < N; j = j + 1) begin
+      mask_next[j] = mask_next[j-1] | grant[j-1];
     end
   end
 

@@ -1,0 +1,102 @@
+`include "abt_defs.vh"
+
+// Assertions for the local tag map
+/* verilator lint_off UNUSEDSIGNAL */
+// The checker reads only the fields that it checks.
+module abt_ltag_map_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire [`ABT_NCORE-1:0] rv_req,
+    input wire [`ABT_NCORE*`ABT_KEY_W-1:0] rv_key,
+    input wire [`ABT_NCORE-1:0] rv_ack,
+    input wire [`ABT_LTAG_W-1:0] rv_ltag,
+    input wire [`ABT_NLTAG-1:0] ltag_active,
+    input wire [`ABT_NLTAG-1:0] ret_mask,
+    input wire [`ABT_NLTAG-1:0] sweep_need,
+    input wire [`ABT_NLTAG-1:0] ltag_free,
+    input wire [`ABT_NLTAG-1:0] active_reg,
+    input wire [`ABT_NLTAG-1:0] retired_reg,
+    input wire [`ABT_NLTAG-1:0] swept_reg,
+    input wire [`ABT_NLTAG-1:0] hold_now,
+    input wire [`ABT_NLTAG-1:0] alloc_vec,
+    input wire [`ABT_NLTAG-1:0] evict_cand,
+    input wire [`ABT_NLTAG-1:0] evict_vec,
+    input wire miss_free,
+    input wire [`ABT_NLTAG*`ABT_KEY_W-1:0] key_flat
+);
+
+  localparam integer NTAG = `ABT_NLTAG;
+  localparam integer NPORT = `ABT_NCORE;
+  localparam integer KEY_W = `ABT_KEY_W;
+
+  reg [KEY_W-1:0] ack_key;
+  reg dup_key;
+  integer i;
+  integer j;
+
+  always @(*) begin
+    ack_key = {KEY_W{1'b0}};
+    for (i = 0; i < NPORT; i = i + 1) begin
+      if (rv_ack[i]) ack_key = rv_key[i*KEY_W+:KEY_W];
+    end
+  end
+
+  always @(*) begin
+    dup_key = 1'b0;
+    for (i = 0; i < NTAG; i = i + 1) begin
+      for (j = i + 1; j < NTAG; j = j + 1) begin
+        if (active_reg[i] && active_reg[j] && key_flat[i*KEY_W+:KEY_W] == key_flat[j*KEY_W+:KEY_W])
+          dup_key = 1'b1;
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Resolve answers
+  a_ack_onehot :
+  assert property ($onehot0(rv_ack));
+  a_ack_req :
+  assert property ((rv_ack & ~rv_req) == '0);
+  a_ack_live :
+  assert property (|rv_ack |-> ltag_active[rv_ltag] && !ret_mask[rv_ltag]);
+  a_ack_key :
+  assert property (|rv_ack |-> key_flat[rv_ltag*KEY_W+:KEY_W] == ack_key);
+  a_key_unique :
+  assert property (!dup_key);
+
+  // Tag life cycle
+  a_state_onehot :
+  assert property ((active_reg & retired_reg) == '0);
+  a_free_state :
+  assert property (ltag_free == ~(active_reg | retired_reg));
+  a_ret_active :
+  assert property ((ret_mask & ~active_reg) == '0);
+  a_active_out :
+  assert property ((ltag_active & ~active_reg) == '0 && (ltag_active & ret_mask) == '0);
+  a_need_retired :
+  assert property ((sweep_need & ~retired_reg) == '0);
+  a_free_swept :
+  assert property ((ltag_free & ~$past(ltag_free)) == ($past(retired_reg & swept_reg) & ltag_free));
+  a_alloc_free :
+  assert property (miss_free |-> $onehot(alloc_vec) && (alloc_vec & ~ltag_free) == '0);
+  a_evict_onehot :
+  assert property (evict_cand != '0 |-> $onehot(evict_vec) && (evict_vec & ~evict_cand) == '0);
+
+  // Holders: a held tag is never FREE, and a holder only appears for a tag
+  // that was live or already held a cycle before.
+  a_hold_not_free :
+  assert property ((hold_now & ltag_free) == '0);
+  a_alloc_unheld :
+  assert property (miss_free |-> (alloc_vec & hold_now) == '0);
+  a_reuse_unheld :
+  assert property (($past(ltag_free) & ~ltag_free & (hold_now | $past(hold_now))) == '0);
+  a_hold_source :
+  assert property ((hold_now & ~$past(hold_now) & ~$past(ltag_active)) == '0);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind abt_ltag_map abt_ltag_map_sva u_ltag_map_sva (.*);

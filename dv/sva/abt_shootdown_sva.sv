@@ -1,0 +1,159 @@
+`include "abt_defs.vh"
+
+// Assertions for the shootdown engine
+/* verilator lint_off UNUSEDSIGNAL */
+// The checker reads only the command fields that it checks.
+module abt_shootdown_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire [`ABT_NCORE-1:0] fn_valid,
+    input wire [`ABT_NCORE-1:0] fn_ready,
+    input wire [`ABT_NCORE*`ABT_CMD_W-1:0] fn_cmd,
+    input wire [`ABT_NCORE-1:0] fn_done,
+    input wire gq_valid,
+    input wire gq_ready,
+    input wire [`ABT_CMD_W-1:0] gq_cmd,
+    input wire gq_done,
+    input wire lr_valid,
+    input wire lr_ready,
+    input wire [`ABT_CMD_W-1:0] lr_cmd,
+    input wire lr_done,
+    input wire ls_valid,
+    input wire ls_ready,
+    input wire [`ABT_CMD_W-1:0] ls_cmd,
+    input wire rt_valid,
+    input wire [`ABT_NLTAG-1:0] rt_mask,
+    input wire flush_swept,
+    input wire rs_valid,
+    input wire [`ABT_NLTAG-1:0] rs_mask,
+    input wire [`ABT_NLTAG-1:0] prot_mask,
+    input wire [`ABT_NLTAG-1:0] vsc_clr_mask,
+    input wire flush_all,
+    input wire [`ABT_NSLICE-1:0] prb_valid,
+    input wire [`ABT_NSLICE-1:0] prb_ready,
+    input wire [`ABT_NLTAG-1:0] prb_mask,
+    input wire [`ABT_VPN_W-1:0] prb_vpn,
+    input wire [2:0] prb_pages,
+    input wire l1_inv_valid,
+    input wire [`ABT_NCORE-1:0] l1_inv_mask,
+    input wire [`ABT_CMD_W-1:0] l1_inv_cmd,
+    input wire busy,
+    input wire [`ABT_CMD_W-1:0] cur_cmd_reg
+);
+
+  localparam integer NCORE = `ABT_NCORE;
+  localparam integer CMD_W = `ABT_CMD_W;
+  localparam integer BOUND = 40;
+  localparam integer FLUSH_BOUND = 200;
+
+  wire [NCORE-1:0] fn_take = fn_valid & fn_ready;
+  wire gq_take = gq_valid & gq_ready;
+  wire lr_take = lr_valid & lr_ready;
+  wire any_take = |fn_take | gq_take | lr_take;
+  wire any_done = |fn_done | gq_done | lr_done;
+  wire [CMD_W-1:0] take_cmd;
+
+  reg [CMD_W-1:0] take_cmd_mux;
+  integer i;
+  always @(*) begin
+    take_cmd_mux = lr_take ? lr_cmd : gq_take ? gq_cmd : {CMD_W{1'b0}};
+    for (i = 0; i < NCORE; i = i + 1) begin
+      if (fn_take[i]) take_cmd_mux = fn_cmd[i*CMD_W+:CMD_W];
+    end
+  end
+  assign take_cmd = take_cmd_mux;
+  wire take_flush = take_cmd[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Source handshakes
+  genvar c;
+  generate
+    for (c = 0; c < NCORE; c = c + 1) begin : g_core
+      a_fn_ready_valid :
+      assert property (fn_ready[c] |-> fn_valid[c]);
+      a_fn_hold :
+      assert property (fn_valid[c] && !fn_ready[c] |=> fn_valid[c] && $stable(
+          fn_cmd[c*CMD_W+:CMD_W]
+      ));
+      a_fn_done_once :
+      assert property (fn_take[c] |=> !fn_take[c] until_with fn_done[c]);
+    end
+  endgenerate
+
+  a_gq_ready_valid :
+  assert property (gq_ready |-> gq_valid);
+  a_lr_ready_valid :
+  assert property (lr_ready |-> lr_valid);
+  a_gq_hold :
+  assert property (gq_valid && !gq_ready |=> gq_valid && $stable(gq_cmd));
+  a_lr_hold :
+  assert property (lr_valid && !lr_ready |=> lr_valid && $stable(lr_cmd));
+  a_one_take :
+  assert property ($onehot0({fn_take, gq_take, lr_take}));
+  a_ls_with_gq :
+  assert property (ls_valid == gq_take);
+  a_ls_ready :
+  assert property (ls_valid |-> ls_ready && ls_cmd == gq_cmd);
+
+  // Link commands go first
+  a_link_first :
+  assert property (lr_valid && $past(lr_valid) && $past(lr_valid, 2) && any_take |-> lr_take);
+
+  // Scope follows the handshake
+  a_scope_after_take :
+  assert property (any_take |=> rs_valid);
+  a_scope_only_after_take :
+  assert property (rs_valid |-> $past(any_take));
+  a_retire_in_scope :
+  assert property (rt_valid |-> rs_valid);
+  a_clear_in_scope :
+  assert property (!rs_valid |-> vsc_clr_mask == '0 && rs_mask == '0);
+  a_prot_clear :
+  assert property (rs_valid |-> (rs_mask & $past(prot_mask)) == '0);
+  a_flush_all :
+  assert property (flush_all |-> rt_valid && rt_mask == '1 && rs_mask == '1);
+
+  // One command at a time, finished within its bound
+  a_busy_no_take :
+  assert property (any_take |-> !busy || any_done);
+  a_one_done :
+  assert property ($onehot0({fn_done, gq_done, lr_done}));
+  a_bound :
+  assert property (any_take && !take_flush |-> ##[1:BOUND] any_done);
+  a_flush_bound :
+  assert property (any_take && take_flush |-> ##[1:FLUSH_BOUND] any_done);
+  a_flush_swept :
+  assert property (flush_swept |-> any_done && cur_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL);
+
+  // Probes
+  genvar s;
+  generate
+    for (s = 0; s < `ABT_NSLICE; s = s + 1) begin : g_slice
+      a_prb_hold :
+      assert property (prb_valid[s] && !prb_ready[s] |=> prb_valid[s] && $stable(
+          prb_mask
+      ) && $stable(
+          prb_vpn
+      ) && $stable(
+          prb_pages
+      ));
+    end
+  endgenerate
+
+  // L1 broadcast
+  a_l1_valid :
+  assert property (l1_inv_valid == (gq_done || lr_done));
+  a_l1_mask :
+  assert property (l1_inv_valid |-> l1_inv_mask == '1);
+  a_l1_widen :
+  assert property (l1_inv_valid && l1_inv_cmd[`ABT_CMD_STAGE_R] ==
+  `ABT_STAGE_VS
+  |-> !l1_inv_cmd[`ABT_CMD_ADDR_EN]);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind abt_shootdown abt_shootdown_sva u_shootdown_sva (.*);
