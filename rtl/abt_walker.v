@@ -1,5 +1,11 @@
 `include "abt_defs.vh"
 
+// Nested page-table walker: sixteen walk contexts share one two-stage step
+// pipeline. Each cycle the select stage picks one action (a returned PTE, a
+// pending start or restart, or a new walk) and the step stage runs it against
+// the walk caches, then either queues the context's next PTE read (the context
+// index is the AXI ID) or hands a result to the output register, which issues
+// the walk-done report together with the slice fill.
 module abt_walker #(
     parameter GSTAGE_EN = 1
 ) (
@@ -15,7 +21,10 @@ module abt_walker #(
 
     // map read of the walk's context key
     output wire [`ABT_LTAG_W-1:0] mr_ltag,
-    input wire [`ABT_KEY_W-1:0] mr_key,
+    // ASID takes no part in the walk
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `ABT_KEY_W-1:0] mr_key,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // walk done
     output wire wd_valid,
@@ -28,11 +37,11 @@ module abt_walker #(
 
     // fill to the owning slice
     output wire [`ABT_NSLICE-1:0] fill_valid,
-    input wire [`ABT_NSLICE-1:0] fill_ready,
-    output wire [`ABT_CTX_W-1:0] fill_ctx,
+    input  wire [`ABT_NSLICE-1:0] fill_ready,
+    output wire [ `ABT_CTX_W-1:0] fill_ctx,
     output wire [`ABT_LTAG_W-1:0] fill_ltag,
-    output wire [`ABT_VPN_W-1:0] fill_vpn,
-    output wire [`ABT_XL_W-1:0] fill_xlate,
+    output wire [ `ABT_VPN_W-1:0] fill_vpn,
+    output wire [  `ABT_XL_W-1:0] fill_xlate,
 
     // split flag to the map
     output wire split_valid,
@@ -80,5 +89,518 @@ module abt_walker #(
     input wire [63:0] pr_data,
     input wire pr_err
 );
+
+  localparam GSTAGE_ON = (GSTAGE_EN != 0);
+  localparam integer NCTX = `ABT_NCTX;
+  localparam integer READ_W = `ABT_CTX_W + `ABT_PA_W;
+  localparam integer READ_PTR_W = 4;
+
+  // context states
+  localparam [2:0] CTX_IDLE = 3'd0;
+  localparam [2:0] CTX_PEND = 3'd1;
+  localparam [2:0] CTX_STEP = 3'd2;
+  localparam [2:0] CTX_MEM = 3'd3;
+  localparam [2:0] CTX_DONE = 3'd4;
+  localparam [2:0] CTX_OUT = 3'd5;
+
+  function automatic [`ABT_CTX_W-1:0] encode;
+    input [NCTX-1:0] onehot;
+    integer k;
+    begin
+      encode = {`ABT_CTX_W{1'b0}};
+      for (k = 0; k < NCTX; k = k + 1) begin
+        if (onehot[k]) begin
+          encode = encode | k[`ABT_CTX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // context control
+  reg [2:0] ctx_state_reg[0:NCTX-1];
+  reg [NCTX-1:0] ctx_drop_reg;
+
+  // context key and walk position
+  reg [`ABT_LTAG_W-1:0] ctx_ltag_reg[0:NCTX-1];
+  reg [`ABT_VPN_W-1:0] ctx_vpn_reg[0:NCTX-1];
+  reg ctx_virt_reg[0:NCTX-1];
+  reg [`ABT_VMID_W-1:0] ctx_vmid_reg[0:NCTX-1];
+  reg ctx_smode_reg[0:NCTX-1];
+  reg [`ABT_PPN_W-1:0] ctx_sppn_reg[0:NCTX-1];
+  reg ctx_gmode_reg[0:NCTX-1];
+  reg [`ABT_PPN_W-1:2] ctx_groot_reg[0:NCTX-1];
+  reg ctx_gstage_reg[0:NCTX-1];
+  reg [1:0] ctx_vs_level_reg[0:NCTX-1];
+  reg [1:0] ctx_g_level_reg[0:NCTX-1];
+  reg [`ABT_GPPN_W-1:0] ctx_g_gpn_reg[0:NCTX-1];
+  reg ctx_g_final_reg[0:NCTX-1];
+  reg [`ABT_VSPERM_W-1:0] ctx_vs_perm_reg[0:NCTX-1];
+  reg [`ABT_SIZE_W-1:0] ctx_vs_size_reg[0:NCTX-1];
+
+  // held results
+  reg [`ABT_FAULT_W-1:0] ctx_fault_reg[0:NCTX-1];
+  reg ctx_implicit_reg[0:NCTX-1];
+  reg [`ABT_GPA_W-1:0] ctx_gpa_reg[0:NCTX-1];
+  reg [`ABT_XL_W-1:0] ctx_xlate_reg[0:NCTX-1];
+  reg ctx_split_reg[0:NCTX-1];
+
+  // select stage
+  reg prefer_pr_reg;
+  wire [NCTX-1:0] pend_vec;
+  wire [NCTX-1:0] pend_grant;
+  wire [`ABT_CTX_W-1:0] pend_ctx;
+  wire pend_any;
+  wire take_pr;
+  wire take_pend;
+  wire take_ws;
+  wire ws_fire;
+
+  // step stage
+  reg step_valid_reg;
+  reg [`ABT_CTX_W-1:0] step_ctx_reg;
+  reg step_start_reg;
+  reg [63:0] step_pte_reg;
+  reg step_err_reg;
+  wire step_kill;
+  wire step_live;
+  wire step_read;
+  wire [`ABT_PA_W-1:0] step_read_addr;
+  wire step_next_gstage;
+  wire [1:0] step_next_vs_level;
+  wire [1:0] step_next_g_level;
+  wire [`ABT_GPPN_W-1:0] step_next_g_gpn;
+  wire step_next_g_final;
+  wire [`ABT_VSPERM_W-1:0] step_next_vs_perm;
+  wire [`ABT_SIZE_W-1:0] step_next_vs_size;
+  wire step_vsc_ins;
+  wire [1:0] step_vsc_ins_level;
+  wire [`ABT_PPN_W-1:0] step_vsc_ins_ppn;
+  wire step_gc_ins;
+  wire [`ABT_GPPN_W-1:0] step_gc_ins_gpn;
+  wire [`ABT_SIZE_W-1:0] step_gc_ins_size;
+  wire [`ABT_PPN_W-1:0] step_gc_ins_ppn;
+  wire [`ABT_GPERM_W-1:0] step_gc_ins_perm;
+  wire step_done;
+  wire [`ABT_FAULT_W-1:0] step_fault;
+  wire step_implicit;
+  wire [`ABT_GPA_W-1:0] step_gpa;
+  wire [`ABT_XL_W-1:0] step_xlate;
+  wire step_split;
+
+  // restart marks per context
+  reg [NCTX-1:0] mark_vec;
+
+  // output register
+  reg out_valid_reg;
+  reg [`ABT_CTX_W-1:0] out_ctx_reg;
+  reg [`ABT_LTAG_W-1:0] out_ltag_reg;
+  reg [`ABT_VPN_W-1:0] out_vpn_reg;
+  reg [`ABT_FAULT_W-1:0] out_fault_reg;
+  reg out_implicit_reg;
+  reg [`ABT_GPA_W-1:0] out_gpa_reg;
+  reg [`ABT_XL_W-1:0] out_xlate_reg;
+  reg out_split_reg;
+  wire out_mark;
+  wire out_fill_need;
+  wire out_fire;
+  wire out_free;
+  wire [NCTX-1:0] done_vec;
+  wire [NCTX-1:0] done_ready;
+  wire [NCTX-1:0] done_grant;
+  wire [`ABT_CTX_W-1:0] done_ctx;
+  wire load_done;
+  wire load_step;
+
+  // walk-cache insertions
+  reg vsc_ins_valid_reg;
+  reg [`ABT_LTAG_W-1:0] vsc_ins_ltag_reg;
+  reg [1:0] vsc_ins_level_reg;
+  reg [35:0] vsc_ins_vpn_reg;
+  reg [`ABT_PPN_W-1:0] vsc_ins_ppn_reg;
+  reg gc_ins_valid_reg;
+  reg [`ABT_LTAG_W-1:0] gc_ins_ltag_reg;
+  reg [`ABT_VMID_W-1:0] gc_ins_vmid_reg;
+  reg [`ABT_GPPN_W-1:0] gc_ins_gpn_reg;
+  reg [`ABT_SIZE_W-1:0] gc_ins_size_reg;
+  reg [`ABT_PPN_W-1:0] gc_ins_ppn_reg;
+  reg [`ABT_GPERM_W-1:0] gc_ins_perm_reg;
+
+  // read queue
+  wire read_push;
+  // Queue ready and occupancy are only watched by the assertions, and
+  // hgatp.PPN[1:0] reads as zero in Sv48x4.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire read_push_ready;
+  wire [READ_PTR_W:0] read_count;
+  wire [`ABT_PPN_W-1:0] key_groot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one-hot context selects
+  wire [NCTX-1:0] ws_select;
+  wire [NCTX-1:0] pr_select;
+  wire [NCTX-1:0] step_select;
+
+  integer i;
+  genvar g;
+
+  // restart marks
+  always @(*) begin
+    for (i = 0; i < NCTX; i = i + 1) begin
+      mark_vec[i] = rs_valid & rs_mask[ctx_ltag_reg[i]];
+    end
+  end
+
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_state_vec
+      assign pend_vec[g] = ctx_state_reg[g] == CTX_PEND;
+      assign done_vec[g] = ctx_state_reg[g] == CTX_DONE;
+    end
+  endgenerate
+
+  // Select stage. A returned PTE and the pending starts take turns when both
+  // wait, so neither side can be held off. A new walk goes straight into the
+  // step stage only when nothing else is waiting.
+  assign pend_any = |pend_vec;
+  assign pr_ready = rst_n & (~pend_any | prefer_pr_reg);
+  assign take_pr = pr_valid & pr_ready;
+  assign take_pend = rst_n & pend_any & ~take_pr;
+  assign ws_ready = rst_n;
+  assign ws_fire = ws_valid & ws_ready;
+  assign take_ws = ws_fire & ~take_pr & ~pend_any;
+  assign mr_ltag = ws_ltag;
+  assign key_groot = mr_key[`ABT_KEY_GPPN_R];
+  assign ws_select = {{(NCTX - 1) {1'b0}}, 1'b1} << ws_ctx;
+  assign pr_select = {{(NCTX - 1) {1'b0}}, 1'b1} << pr_ctx;
+  assign step_select = {{(NCTX - 1) {1'b0}}, 1'b1} << step_ctx_reg;
+
+  abt_rr_arbiter #(
+      .N(NCTX)
+  ) u_pend_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(pend_vec),
+      .advance(take_pend),
+      .grant(pend_grant)
+  );
+
+  assign pend_ctx = encode(pend_grant);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_pr_reg  <= 1'b0;
+      step_valid_reg <= 1'b0;
+    end else begin
+      if (pr_valid && pend_any) begin
+        prefer_pr_reg <= ~take_pr;
+      end
+      step_valid_reg <= take_pr | take_pend | take_ws;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_pr) begin
+      step_ctx_reg   <= pr_ctx;
+      step_start_reg <= 1'b0;
+      step_pte_reg   <= pr_data;
+      step_err_reg   <= pr_err;
+    end else if (take_pend) begin
+      step_ctx_reg   <= pend_ctx;
+      step_start_reg <= 1'b1;
+    end else if (take_ws) begin
+      step_ctx_reg   <= ws_ctx;
+      step_start_reg <= 1'b1;
+    end
+  end
+
+  // Step stage. A mark on the context in this cycle kills the step with all
+  // its side effects, and the context goes back to start from its roots.
+  assign step_kill = mark_vec[step_ctx_reg];
+  assign step_live = step_valid_reg & ~step_kill;
+
+  abt_walker_step #(
+      .GSTAGE_EN(GSTAGE_EN)
+  ) u_step (
+      .op_start(step_start_reg | ctx_drop_reg[step_ctx_reg]),
+      .pte(step_pte_reg),
+      .pte_err(step_err_reg),
+      .vpn(ctx_vpn_reg[step_ctx_reg]),
+      .virt(ctx_virt_reg[step_ctx_reg]),
+      .smode(ctx_smode_reg[step_ctx_reg]),
+      .sppn(ctx_sppn_reg[step_ctx_reg]),
+      .gmode(ctx_gmode_reg[step_ctx_reg]),
+      .groot(ctx_groot_reg[step_ctx_reg]),
+      .gstage(ctx_gstage_reg[step_ctx_reg]),
+      .vs_level(ctx_vs_level_reg[step_ctx_reg]),
+      .g_level(ctx_g_level_reg[step_ctx_reg]),
+      .g_gpn(ctx_g_gpn_reg[step_ctx_reg]),
+      .g_final(ctx_g_final_reg[step_ctx_reg]),
+      .vs_perm(ctx_vs_perm_reg[step_ctx_reg]),
+      .vs_size(ctx_vs_size_reg[step_ctx_reg]),
+      .vsc_hit(vsc_lk_hit),
+      .vsc_level(vsc_lk_level),
+      .vsc_ppn(vsc_lk_ppn),
+      .gc_gpn(gc_lk_gpn),
+      .gc_hit(gc_lk_hit),
+      .gc_ppn(gc_lk_ppn),
+      .gc_size(gc_lk_size),
+      .gc_perm(gc_lk_perm),
+      .read(step_read),
+      .read_addr(step_read_addr),
+      .next_gstage(step_next_gstage),
+      .next_vs_level(step_next_vs_level),
+      .next_g_level(step_next_g_level),
+      .next_g_gpn(step_next_g_gpn),
+      .next_g_final(step_next_g_final),
+      .next_vs_perm(step_next_vs_perm),
+      .next_vs_size(step_next_vs_size),
+      .vsc_ins(step_vsc_ins),
+      .vsc_ins_level(step_vsc_ins_level),
+      .vsc_ins_ppn(step_vsc_ins_ppn),
+      .gc_ins(step_gc_ins),
+      .gc_ins_gpn(step_gc_ins_gpn),
+      .gc_ins_size(step_gc_ins_size),
+      .gc_ins_ppn(step_gc_ins_ppn),
+      .gc_ins_perm(step_gc_ins_perm),
+      .done(step_done),
+      .fault(step_fault),
+      .implicit(step_implicit),
+      .gpa(step_gpa),
+      .xlate(step_xlate),
+      .split(step_split)
+  );
+
+  assign vsc_lk_ltag = ctx_ltag_reg[step_ctx_reg];
+  assign vsc_lk_vpn  = ctx_vpn_reg[step_ctx_reg][35:0];
+  assign gc_lk_vmid  = ctx_vmid_reg[step_ctx_reg];
+
+  // PTE read queue, one entry per context at most
+  assign read_push   = step_live & step_read;
+
+  abt_fifo #(
+      .WIDTH(READ_W),
+      .DEPTH(NCTX),
+      .PTR_W(READ_PTR_W)
+  ) u_read_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(read_push),
+      .s_ready(read_push_ready),
+      .s_data({step_ctx_reg, step_read_addr}),
+      .m_valid(rd_valid),
+      .m_ready(rd_ready),
+      .m_data({rd_ctx, rd_addr}),
+      .count(read_count)
+  );
+
+  // Output register. Held results go first, then a result straight from the
+  // step stage. The report leaves only in a cycle where its fill can go too.
+  assign out_mark = rs_valid & rs_mask[out_ltag_reg];
+  assign out_fill_need = out_fault_reg == `ABT_FAULT_NONE && ltag_active[out_ltag_reg];
+  assign out_fire = rst_n & out_valid_reg & ~out_mark & (~out_fill_need | fill_ready[out_vpn_reg[`ABT_SLICE_W-1:0]]);
+  assign out_free = ~out_valid_reg | out_fire | out_mark;
+  assign done_ready = done_vec & ~mark_vec;
+  assign load_done = out_free & (|done_ready);
+  assign load_step = out_free & ~(|done_ready) & step_live & step_done;
+
+  abt_rr_arbiter #(
+      .N(NCTX)
+  ) u_done_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(done_ready),
+      .advance(load_done),
+      .grant(done_grant)
+  );
+
+  assign done_ctx = encode(done_grant);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= (out_valid_reg & ~out_free) | load_done | load_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_done) begin
+      out_ctx_reg <= done_ctx;
+      out_ltag_reg <= ctx_ltag_reg[done_ctx];
+      out_vpn_reg <= ctx_vpn_reg[done_ctx];
+      out_fault_reg <= ctx_fault_reg[done_ctx];
+      out_implicit_reg <= ctx_implicit_reg[done_ctx];
+      out_gpa_reg <= ctx_gpa_reg[done_ctx];
+      out_xlate_reg <= ctx_xlate_reg[done_ctx];
+      out_split_reg <= ctx_split_reg[done_ctx];
+    end else if (load_step) begin
+      out_ctx_reg <= step_ctx_reg;
+      out_ltag_reg <= ctx_ltag_reg[step_ctx_reg];
+      out_vpn_reg <= ctx_vpn_reg[step_ctx_reg];
+      out_fault_reg <= step_fault;
+      out_implicit_reg <= step_implicit;
+      out_gpa_reg <= step_gpa;
+      out_xlate_reg <= step_xlate;
+      out_split_reg <= step_split;
+    end
+  end
+
+  assign wd_valid = out_fire;
+  assign wd_ctx = out_ctx_reg;
+  assign wd_fault = out_fault_reg;
+  assign wd_implicit = out_implicit_reg;
+  assign wd_gpa = out_gpa_reg;
+  assign wd_xlate = out_xlate_reg;
+  assign wd_fill = out_fire & out_fill_need;
+
+  generate
+    for (g = 0; g < `ABT_NSLICE; g = g + 1) begin : g_fill
+      localparam [`ABT_SLICE_W-1:0] SLICE = g;
+      assign fill_valid[g] = wd_fill & (out_vpn_reg[`ABT_SLICE_W-1:0] == SLICE);
+    end
+  endgenerate
+
+  assign fill_ctx = out_ctx_reg;
+  assign fill_ltag = out_ltag_reg;
+  assign fill_vpn = out_vpn_reg;
+  assign fill_xlate = out_xlate_reg;
+  assign split_valid = out_fire & out_split_reg;
+  assign split_ltag = out_ltag_reg;
+
+  // Walk-cache insertions leave one cycle after the step. They are dropped
+  // when the tag is no longer active or is marked in that cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vsc_ins_valid_reg <= 1'b0;
+      gc_ins_valid_reg  <= 1'b0;
+    end else begin
+      vsc_ins_valid_reg <= step_live & step_vsc_ins;
+      gc_ins_valid_reg  <= GSTAGE_ON & step_live & step_gc_ins;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step_live & step_vsc_ins) begin
+      vsc_ins_ltag_reg  <= ctx_ltag_reg[step_ctx_reg];
+      vsc_ins_level_reg <= step_vsc_ins_level;
+      vsc_ins_vpn_reg   <= ctx_vpn_reg[step_ctx_reg][35:0];
+      vsc_ins_ppn_reg   <= step_vsc_ins_ppn;
+    end
+    if (step_live & step_gc_ins) begin
+      gc_ins_ltag_reg <= ctx_ltag_reg[step_ctx_reg];
+      gc_ins_vmid_reg <= ctx_vmid_reg[step_ctx_reg];
+      gc_ins_gpn_reg  <= step_gc_ins_gpn;
+      gc_ins_size_reg <= step_gc_ins_size;
+      gc_ins_ppn_reg  <= step_gc_ins_ppn;
+      gc_ins_perm_reg <= step_gc_ins_perm;
+    end
+  end
+
+  assign vsc_ins_valid = rst_n & vsc_ins_valid_reg & ltag_active[vsc_ins_ltag_reg] &
+      ~(rs_valid & rs_mask[vsc_ins_ltag_reg]);
+  assign vsc_ins_ltag = vsc_ins_ltag_reg;
+  assign vsc_ins_level = vsc_ins_level_reg;
+  assign vsc_ins_vpn = vsc_ins_vpn_reg;
+  assign vsc_ins_ppn = vsc_ins_ppn_reg;
+  assign gc_ins_valid = rst_n & gc_ins_valid_reg & ltag_active[gc_ins_ltag_reg] &
+      ~(rs_valid & rs_mask[gc_ins_ltag_reg]);
+  assign gc_ins_vmid = gc_ins_vmid_reg;
+  assign gc_ins_gpn = gc_ins_gpn_reg;
+  assign gc_ins_size = gc_ins_size_reg;
+  assign gc_ins_ppn = gc_ins_ppn_reg;
+  assign gc_ins_perm = gc_ins_perm_reg;
+
+  // Context states. A mark restarts a context at once wherever it waits in
+  // the pipeline. With a read outstanding it only sets the drop flag, and the
+  // returned PTE is then taken as a restart.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NCTX; i = i + 1) begin
+        ctx_state_reg[i] <= CTX_IDLE;
+      end
+      ctx_drop_reg <= {NCTX{1'b0}};
+    end else begin
+      for (i = 0; i < NCTX; i = i + 1) begin
+        case (ctx_state_reg[i])
+          CTX_IDLE: begin
+            if (ws_fire && ws_select[i]) begin
+              ctx_state_reg[i] <= take_ws ? CTX_STEP : CTX_PEND;
+            end
+          end
+          CTX_PEND: begin
+            if (take_pend && pend_grant[i]) begin
+              ctx_state_reg[i] <= CTX_STEP;
+            end
+          end
+          CTX_STEP: begin
+            ctx_drop_reg[i] <= 1'b0;
+            if (mark_vec[i]) begin
+              ctx_state_reg[i] <= CTX_PEND;
+            end else if (step_read) begin
+              ctx_state_reg[i] <= CTX_MEM;
+            end else if (load_step) begin
+              ctx_state_reg[i] <= CTX_OUT;
+            end else begin
+              ctx_state_reg[i] <= CTX_DONE;
+            end
+          end
+          CTX_MEM: begin
+            if (mark_vec[i]) begin
+              ctx_drop_reg[i] <= 1'b1;
+            end
+            if (take_pr && pr_select[i]) begin
+              ctx_state_reg[i] <= CTX_STEP;
+            end
+          end
+          CTX_DONE: begin
+            if (mark_vec[i]) begin
+              ctx_state_reg[i] <= CTX_PEND;
+            end else if (load_done && done_grant[i]) begin
+              ctx_state_reg[i] <= CTX_OUT;
+            end
+          end
+          CTX_OUT: begin
+            if (out_mark) begin
+              ctx_state_reg[i] <= CTX_PEND;
+            end else if (out_fire) begin
+              ctx_state_reg[i] <= CTX_IDLE;
+            end
+          end
+          default: begin
+            ctx_state_reg[i] <= CTX_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // context key, walk position and held result
+  always @(posedge clk) begin
+    for (i = 0; i < NCTX; i = i + 1) begin
+      if (ws_fire && ws_select[i]) begin
+        ctx_ltag_reg[i]  <= ws_ltag;
+        ctx_vpn_reg[i]   <= ws_vpn;
+        ctx_virt_reg[i]  <= mr_key[`ABT_KEY_VIRT];
+        ctx_vmid_reg[i]  <= mr_key[`ABT_KEY_VMID_R];
+        ctx_smode_reg[i] <= mr_key[`ABT_KEY_SMODE];
+        ctx_sppn_reg[i]  <= mr_key[`ABT_KEY_SPPN_R];
+        ctx_gmode_reg[i] <= mr_key[`ABT_KEY_GMODE];
+        ctx_groot_reg[i] <= key_groot[`ABT_PPN_W-1:2];
+      end
+      if (step_live && step_select[i]) begin
+        ctx_gstage_reg[i]   <= GSTAGE_ON & step_next_gstage;
+        ctx_vs_level_reg[i] <= step_next_vs_level;
+        ctx_g_level_reg[i]  <= step_next_g_level;
+        ctx_g_gpn_reg[i]    <= step_next_g_gpn;
+        ctx_g_final_reg[i]  <= step_next_g_final;
+        ctx_vs_perm_reg[i]  <= step_next_vs_perm;
+        ctx_vs_size_reg[i]  <= step_next_vs_size;
+        ctx_fault_reg[i]    <= step_fault;
+        ctx_implicit_reg[i] <= step_implicit;
+        ctx_gpa_reg[i]      <= step_gpa;
+        ctx_xlate_reg[i]    <= step_xlate;
+        ctx_split_reg[i]    <= step_split;
+      end
+    end
+  end
 
 endmodule
