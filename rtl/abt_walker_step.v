@@ -284,6 +284,7 @@ module abt_walker_step #(
         fault = `ABT_FAULT_GUEST;
         implicit = ~g_final;
         gpa = g_final ? {g_gpn, 12'd0} : {g_gpn, vs_index(vpn[35:0], vs_level), 3'b000};
+        xlate[`ABT_XL_VSPERM_R] = g_final ? vs_perm : {`ABT_VSPERM_W{1'b0}};
       end else if (!pte_leaf) begin
         read = 1'b1;
         read_addr = {pte_ppn, g_next_index, 3'b000};
@@ -337,9 +338,12 @@ module abt_walker_step #(
     // final GPA through the G stage
     if (final_walk) begin
       if (gpa_too_wide || (gc_hit && !gc_perm[GPERM_U])) begin
+        // The L1 checks the VS leaf before it reports a guest fault on the
+        // final address, so the leaf's permissions travel with the fault.
         done  = 1'b1;
         fault = `ABT_FAULT_GUEST;
         gpa   = {gc_gpn, 12'd0};
+        xlate[`ABT_XL_VSPERM_R] = next_vs_perm;
       end else if (gc_hit) begin
         done = 1'b1;
         xlate[`ABT_XL_PPN_R] = gc_ppn;

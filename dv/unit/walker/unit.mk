@@ -11,9 +11,11 @@ WALKER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 
 WALKER_RUN := +verilator+rand+reset+2 +verilator+seed+7
 
 $(WALKER_BUILD)/g1/Vtb_walker: $(WALKER_RTL) $(WALKER_TB) $(WALKER_DIR)/unit.mk
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(WALKER_VFLAGS) -GGSTAGE_EN=1 -Mdir $(WALKER_BUILD)/g1 $(WALKER_RTL) $(WALKER_TB)
 
 $(WALKER_BUILD)/g0/Vtb_walker: $(WALKER_RTL) $(WALKER_TB) $(WALKER_DIR)/unit.mk
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(WALKER_VFLAGS) -GGSTAGE_EN=0 -Mdir $(WALKER_BUILD)/g0 $(WALKER_RTL) $(WALKER_TB)
 
 .PHONY: test-walker
