@@ -1,0 +1,409 @@
+Aberlour-TLB formal models
+==========================
+
+Two Murphi models check the parts of the shootdown protocol that simulation
+reaches least easily. The link model follows the messages between two
+clusters, including the restart after one side's reset. The pipeline model
+follows one slice, one walk and the local-tag map cycle by cycle while the
+invalidation engine runs a shootdown. Both are run with rumur at the smallest
+sizes at which requests collide. The rules they forced are part of the
+Aberlour-TLB interface specification, and every counterexample below is a
+directed test.
+
+Running the models
+------------------
+
+``make model`` translates each model with rumur into C, compiles it with
+``gcc -O2 -mcx16`` into ``build/model``, and runs it. The target fails when
+rumur or the compiler is missing, when a model reports any error or
+counterexample, and when a verifier exits non-zero. It is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 25 30
+
+   * - Model
+     - States
+     - Rules fired
+     - Time (4 threads)
+   * - ``model/link.m``
+     - 2,473,022
+     - 13,500,444
+     - 82 s
+   * - ``model/pipeline.m``
+     - 2,596,480
+     - 19,553,196
+     - 72 s
+
+The times were measured on a shared 8-core host under load, so a quiet host
+is faster.
+
+Each model keeps its design choices as constants at the top of the file.
+Changing them as the counterexample tables below say, and running the model
+again, reproduces each counterexample.
+
+Link model
+----------
+
+What it contains
+~~~~~~~~~~~~~~~~
+
+Each of the two sides has a transmit part (the buffer of outstanding
+commands, the send pointer and a flag for a header whose address flit is not
+out yet), a receive part (a header waiting for its address flit), and an
+invalidation engine that runs one command at a time, either a remote command
+or one of its own global commands. The restart state of a side is its phase
+(DRAIN, WAIT or RUN) and three flags: a ``SYNC`` still to send, a
+``SYNC_ACK`` still to send, and a ``SYNC_ACK`` expected for our own ``SYNC``.
+
+The wires are modelled as in-order queues, one for flits and one for
+acknowledges in each direction, so any delay is possible. Each flit records
+how many acknowledges were already on the wire when it was sent and cannot
+arrive before them. That is how the model states that acknowledges are never
+slower than flits.
+
+A reset of either side can happen in any state, up to twice in a run. What the
+resetting side has already put on the wires either survives or is lost. The
+drain time after a reset is modelled by its effect. A side leaves DRAIN only
+once the peer has answered every ``SYNC`` and acknowledged every command that
+this side sent before the reset, and those answers have arrived.
+
+Each side also holds checker state: whether its L1s or TLB may still hold an
+entry that a given command of the peer covers. The peer sets it when it
+starts the command, and the engine clears it when it applies the command.
+Reset leaves it alone, because the L1s are not reset with the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Size
+     - Model
+     - Design
+   * - Sides
+     - 2
+     - 2
+   * - Outstanding commands per side
+     - 2
+     - 4
+   * - Tags
+     - 4
+     - 4
+   * - Command identities per side (checker)
+     - 4
+     - unbounded
+   * - Flits on the wire per direction
+     - 2
+     - any
+   * - Acknowledges on the wire per direction
+     - 2
+     - any
+   * - Resets per run
+     - 2
+     - any
+
+What it checks
+~~~~~~~~~~~~~~
+
+* No command is acknowledged while the peer may still hit an entry that it
+  covers.
+* The engine takes the peer's commands in order, with none lost or
+  duplicated, between two restarts of that stream. A restart is a reset of
+  either side or a ``SYNC`` or ``SYNC_ACK`` from the sender.
+* Every message is expected in the state that receives it. An acknowledge in
+  RUN must be for the oldest command sent since the last ``SYNC_ACK`` and
+  carry its tag. An address flit needs a header, a header may not follow a
+  header, and a ``SYNC_ACK`` must answer a ``SYNC`` of this side.
+* Nothing is sent before the restart finishes.
+* No state is stuck, and from every state both sides can reach RUN with
+  nothing outstanding (a rumur liveness property), so crossing commands and
+  restarts cannot deadlock.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+With four outstanding commands per side the model passed 25 million states
+in nine minutes without finishing, so it runs with two. Tags still wrap,
+because the tag counter keeps its four values. The contents of a command
+other than its tag are left out, as is the time the drain takes. The drain
+time is an assumption about the peer's response time, stated in the
+interface specification. A command lost with its sender's reset leaves the
+checked property, because the software that issued it is reset as well.
+
+What we had to decide
+~~~~~~~~~~~~~~~~~~~~~
+
+The plan's two-message handshake cannot tell an answer to the current
+``SYNC`` from an answer to a ``SYNC`` sent before a second reset. Nothing
+that survives a reset can carry that difference, so we added the drain. A
+side that leaves reset drops everything for a fixed time before it sends
+``SYNC``, so any answer to an older ``SYNC`` has arrived and been dropped.
+The block uses 1,024 cycles. This block answers a ``SYNC`` within about 300
+cycles (a flush-all in the engine, one remote command, and one flit).
+
+A side that is waiting for ``SYNC_ACK`` also takes the peer's ``SYNC`` as its
+answer, because that peer has just left its own drain and owes nothing.
+
+``SYNC_ACK`` waits for the end of the command being sent and for the
+acknowledge of the remote command being applied. The model finds no error
+without either wait, because the drain already empties the peer. We kept
+both, since they cost nothing and keep every header next to its address
+flit.
+
+The address flit of a remote command is taken in the cycle the engine starts
+the command. The model treats the two as one step.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Constant
+     - Counterexample
+     - Rule it led to
+   * - ``DRAIN_AFTER_RESET``
+     - Side A sends ``SYNC`` and is reset again. The ``SYNC_ACK`` for the
+       first ``SYNC`` arrives after the second reset, and A moves to RUN on
+       it. A applies commands that B sent before B saw the second ``SYNC``,
+       and acknowledges them, while B has already rewound for its resend. B
+       takes an acknowledge for a command it has not sent again, which in
+       hardware retires a command that A has not applied.
+     - Drain after every reset, then ``SYNC``.
+   * - ``ACK_NOT_SLOWER``
+     - B applies A's command and pulses its acknowledge, then is reset and
+       sends ``SYNC``. A sees ``SYNC``, sends ``SYNC_ACK`` and rewinds. B's
+       old acknowledge only then reaches A, which matches it to the resent
+       copy that B has not applied.
+     - The acknowledge wires are never slower than the flit wires, and an
+       acknowledge and a flit seen in one cycle are taken in that order.
+   * - ``SYNC_ANSWERS_WAIT``
+     - Both sides are reset. A's drain ends first and B drops A's ``SYNC``
+       while it still drains. B sends ``SYNC``, A answers and B moves to RUN,
+       but A waits for ever.
+     - A ``SYNC`` from the peer also answers a waiting side.
+   * - ``ENGINE_WAITS_FOR_LINK``
+     - Both engines take a global command while their outbound buffers are
+       full, and wait for the link. Each buffer waits for acknowledges from
+       an engine that is itself waiting.
+     - The engine starts a global command only in a cycle with ``ls_ready``
+       high.
+
+Pipeline model
+--------------
+
+What it contains
+~~~~~~~~~~~~~~~~
+
+Every rule of the model is one clock cycle, and its parameters are the
+inputs of that cycle: what the core asks for, what the OS agent does, whether
+the engine takes the queued command, whether the memory returns the
+outstanding read, and the victim way when both ways are valid.
+
+* One core port with two contexts (two ASIDs), a local-tag register that is
+  resolved through the map, two request IDs and a context switch.
+* The owning set of one page with two ways, and one way of another set. Only
+  context 0 has a split page, whose second piece lives in that other set,
+  where a probe by address does not look.
+* The lookup pipeline (accept and SRAM read in cycle 0, compare in cycle 1,
+  result in cycle 2, response at the port in cycle 3), the maintenance queue
+  of depth two (a fill takes a read slot and a write slot, a probe a read
+  slot and then clears in the next cycle), and the grant order maintenance,
+  lookup, scrub.
+* The scrubber sweeping both sets. It reads a set in a free slot, clears in
+  the next cycle, and spares a way written in that cycle.
+* The map with two tags (FREE, ACTIVE, RETIRED, the split flag and the sweep
+  state). A tag becomes FREE after a sweep that started after its
+  retirement, or after a flush-all's drain step, and only when no holder had
+  it in the previous cycle. The holders are the port register, the lookups in
+  cycles 1 and 2, the miss table, the walk and queued fills.
+* One walk context with one read outstanding, its restart (drop the data of
+  the read in flight, or restart at once when the mark and the data meet),
+  its answer and fill, and the window after the fill in which it stays
+  matchable. Misses wait in the table, attach to a matching walk, or take
+  the free context.
+* The engine running VA fences (probe, or retire when a covered tag is
+  split), ASID fences and flush-all: scope, retirement and restart marks in
+  one cycle, probe behind queued fills, drain, acknowledge.
+* The OS agent, which edits a page table and then queues the command. Every
+  copy of the edited translation (entries, queued fills, the walk's data,
+  results in flight) is marked stale at the edit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Size
+     - Model
+     - Design
+   * - Cores
+     - 1
+     - 8
+   * - Contexts (ASIDs)
+     - 2
+     - any
+   * - Request IDs
+     - 2
+     - 8 per core
+   * - Local tags
+     - 2
+     - 32
+   * - Ways of the owning set
+     - 2
+     - 8
+   * - Sets swept
+     - 2
+     - 128 in 8 slices
+   * - Walk contexts
+     - 1
+     - 16
+   * - Maintenance queue
+     - 2
+     - 4
+
+What it checks
+~~~~~~~~~~~~~~
+
+* No response seen at the port after a shootdown's acknowledge carries a
+  translation that the shootdown covered. This holds for hits and for walk
+  answers.
+* No response carries a translation of another context (a reused tag).
+* No entry is written under a tag that is not ACTIVE or that now names
+  another context.
+* No tag is allocated while anything holds it.
+* At most one way hits.
+* Every request gets at most one response, every outstanding request is in
+  the pipeline or the miss table, and an attached miss always has a walk
+  that will answer it.
+* The port holds only ACTIVE tags.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+Progress is not checked. A liveness property (every request answered, every
+shootdown acknowledged) would have needed about 15 minutes on top of the
+state search, so the model checks the structural invariants above instead, and the walk bound is left to
+simulation and SymbiYosys. Also left out are the superpage array, the walk
+caches and the G stage, more than one core or slice, range commands, the
+fence livelock protection, the one-cycle stall for a walk response slot, and
+PLRU (the victim is chosen freely). The window in which a finished walk stays
+matchable only saves a second walk, because a fill replaces a matching way,
+so the model cannot see it fail.
+
+What we had to decide
+~~~~~~~~~~~~~~~~~~~~~
+
+We count a walk's data as stale when the page table was edited while its
+read was outstanding, whenever the memory actually sampled it. That is the
+worst case.
+
+The hold masks are registered, so the map sees the holders of the previous
+cycle. The model found no case in which that is too late, provided a flush
+counts as a finished sweep only at its drain step.
+
+The drain length had to be worked out in cycles. A lookup accepted in the
+cycle of a retirement or of the last probe clear still uses the old tag or
+the old set, and its response is valid three cycles later. The acknowledge
+must come after that response, so it is asserted in the fourth cycle after
+the retirement or the last probe clear, or later.
+
+For the split race, either the restart marks in the scope cycle or the split
+bypass alone is enough. With the marks a cycle late and the bypass kept, the
+model passed 2,910,722 states without an error. The design has both.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Constant
+     - Counterexample
+     - Rule it led to
+   * - ``DRAIN_CYCLES`` below 3
+     - An ASID fence starts in the cycle a lookup with the old tag is
+       accepted. The lookup hits the old entry in cycle 1 and its response
+       is valid in the cycle of the acknowledge.
+     - The acknowledge comes at least four cycles after the retirement or
+       the last probe clear.
+   * - ``RESOLVE_SKIPS_RETIRING``
+     - A flush-all retires the tag that the port's resolve finds in the same
+       cycle. The port loads a RETIRED tag, issues a lookup under it, and the
+       tag is freed and allocated again while that lookup still holds it
+       (plan review R3).
+     - A port loads a resolved tag only if it is ACTIVE and not retiring in
+       that cycle.
+   * - ``LOOKUPS_HOLD_TAGS``
+     - A lookup in cycle 1 or 2 carries a tag that is freed under it. Its
+       miss reaches the table and the walk reads the key of a FREE tag, in
+       hardware the key of whichever context got the tag next (plan review
+       R4).
+     - Lookups in cycles 1 and 2 are tag holders.
+   * - ``FLUSH_SWEPT_AT_DRAIN``
+     - A flush-all frees its tags in its own cycle. A lookup accepted in that
+       cycle holds one of them, but the registered hold mask does not show it
+       yet, and the tag is allocated again.
+     - A flush-all counts as a finished sweep only at its drain step.
+   * - ``MARK_IN_SCOPE_CYCLE`` and ``SPLIT_BYPASS``
+     - A VA fence for context 0 starts in the cycle a walk of its second
+       piece finishes. The engine reads the split flag before the walk sets
+       it and chooses to probe, and the walk is marked a cycle too late, so
+       it fills the second piece with the old translation. The probe clears
+       only the owning set, and a lookup of the second piece after the
+       acknowledge hits (second plan review, the split race).
+     - Scope read, retirement and restart marks happen in one cycle, and a
+       split flag being set in that cycle counts as set.
+
+Tests from the counterexamples
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - Second reset in the restart
+     - Reset the block while traffic runs. When its ``SYNC`` has gone out,
+       hold the remote cluster's flits and reset the block again, then
+       release them. Repeat with the remote side reset instead.
+     - No command is acknowledged before the other side applied it, the
+       remote model applies commands in order between restarts, and both
+       sides reach synced with nothing outstanding.
+   * - Acknowledge against ``SYNC``
+     - Let the remote cluster acknowledge a command, then reset it at once,
+       with the link's flit path slowed but the acknowledge path not.
+     - The acknowledge retires the command before the remote ``SYNC`` is
+       seen, and nothing is sent twice after it.
+   * - Staggered resets
+     - Reset one side, then the other 20 to 900 cycles later, so that the
+       first ``SYNC`` lands in the other side's drain.
+     - Both sides reach synced and all commands are acknowledged.
+   * - Crossing commands with full buffers
+     - Both sides send global commands back to back with the remote engines
+       slow, so that both outbound buffers fill.
+     - Remote commands keep being applied and acknowledged, and every global
+       command completes.
+   * - Lookup on the retirement cycle
+     - Issue an ASID fence and, in the cycle the engine starts it, a lookup
+       on the same context that hits.
+     - The lookup's response is valid before the fence's acknowledge, and a
+       lookup accepted after the acknowledge misses.
+   * - Resolve on the retirement cycle
+     - Switch context so that the port resolves a tag in the cycle a
+       flush-all (or an ASID fence) retires it, then issue lookups.
+     - The port resolves again and gets a new tag, and no lookup accepted
+       after the acknowledge hits an old entry.
+   * - Flush-all on back-to-back lookups
+     - Flush-all in the cycle a lookup is accepted and in the cycles around
+       it, with a context switch right after.
+     - No tag is reused while a lookup or miss still carries it, and every
+       miss is answered with its own context's translation.
+   * - Split race
+     - VS-stage VA fence timed to land on the cycle a walk of a split guest
+       superpage finishes, swept over offsets of a few cycles.
+     - The tag is retired, and no piece of the superpage hits after the
+       acknowledge.

@@ -1,0 +1,902 @@
+-- Slice, walk and local-tag pipeline against one shootdown, cycle by cycle
+
+const
+  NTAG: 2;
+  NKEY: 2;
+  NID: 2;
+  NWAY: 2;
+  QDEPTH: 2;
+  SPLIT_KEY: 0;
+
+  -- Design choices. The formal models document gives the counterexample
+  -- that each one avoids, or says that there is none.
+  DRAIN_CYCLES: 3;
+  RESOLVE_SKIPS_RETIRING: true;
+  LOOKUPS_HOLD_TAGS: true;
+  MARK_IN_SCOPE_CYCLE: true;
+  SPLIT_BYPASS: true;
+  HOLD_AFTER_FILL: 2;
+  FLUSH_SWEPT_AT_DRAIN: true;
+
+type
+  tag_t: 0..NTAG-1;
+  key_t: 0..NKEY-1;
+  id_t: 0..NID-1;
+  way_t: 0..NWAY-1;
+  piece_t: enum { PA, PB };
+  tstate_t: enum { FREE, ACTIVE, RETIRED };
+  kind_t: enum { VA, ASID, ALL };
+  mstate_t: enum { NONE, WAITING, ATTACHED };
+  wstate_t: enum { IDLE, READ, RET, HOLD };
+  qkind_t: enum { FILL, PROBE };
+  estate_t: enum { E_IDLE, E_PROBE_ENQ, E_PROBE_WAIT, E_DRAIN, E_MARK };
+  tagmask_t: array [tag_t] of boolean;
+
+  -- data fields marked (ghost) are checker state only
+  entry_t: record
+    valid: boolean;
+    ltag: tag_t;
+    ekey: key_t;       -- ghost: context the translation belongs to
+    stale: boolean;    -- ghost: read before the latest PTE edit
+  end;
+
+  lookup_t: record
+    valid: boolean;
+    id: id_t;
+    piece: piece_t;
+    ltag: tag_t;
+    key: key_t;        -- ghost
+  end;
+
+  result_t: record
+    valid: boolean;
+    id: id_t;
+    piece: piece_t;
+    ltag: tag_t;
+    key: key_t;        -- ghost
+    hit: boolean;
+    ekey: key_t;       -- ghost
+    stale: boolean;    -- ghost
+  end;
+
+  miss_t: record
+    state: mstate_t;
+    piece: piece_t;
+    ltag: tag_t;
+    key: key_t;        -- ghost
+  end;
+
+  walk_t: record
+    state: wstate_t;
+    piece: piece_t;
+    ltag: tag_t;
+    key: key_t;
+    drop: boolean;
+    fill_wait: boolean;
+    hold: 0..HOLD_AFTER_FILL;
+    stale: boolean;    -- ghost
+  end;
+
+  qent_t: record
+    kind: qkind_t;
+    piece: piece_t;
+    ltag: tag_t;
+    ekey: key_t;       -- ghost
+    stale: boolean;    -- ghost
+    mine: boolean;
+    mask: tagmask_t;
+  end;
+
+  map_t: record
+    state: tstate_t;
+    key: key_t;
+    split: boolean;
+    swept: boolean;
+    in_sweep: boolean;
+  end;
+
+var
+  -- core port
+  core_key: key_t;
+  port_tag: tag_t;
+  busy: array [id_t] of boolean;
+
+  -- slice
+  set_a: array [way_t] of entry_t;
+  set_b: entry_t;
+  s1: lookup_t;
+  s2: result_t;
+  s3: result_t;
+  q: array [0..QDEPTH-1] of qent_t;
+  qn: 0..QDEPTH;
+  qphase: 0..1;
+
+  -- scrubber
+  scr_active: boolean;
+  scr_next: 0..2;
+  scr_clear: 0..2;
+
+  -- miss table and walk
+  miss: array [id_t] of miss_t;
+  walk: walk_t;
+
+  -- local tags
+  map: array [tag_t] of map_t;
+  hold_reg: tagmask_t;
+  tag_wait: boolean;
+
+  -- shootdown engine and the OS agent
+  cmd_valid: boolean;
+  cmd_kind: kind_t;
+  cmd_key: key_t;
+  eng: estate_t;
+  eng_count: 0..DRAIN_CYCLES;
+  eng_mask: tagmask_t;
+  eng_flush: boolean;
+  eng_retire: boolean;
+  acked: boolean;
+
+-- Helpers
+
+function covers(kind: kind_t; key: key_t; t: tag_t): boolean;
+begin
+  return map[t].state != FREE & (kind = ALL | map[t].key = key);
+end;
+
+function key_covered(kind: kind_t; cmdkey: key_t; k: key_t): boolean;
+begin
+  return kind = ALL | cmdkey = k;
+end;
+
+function held(t: tag_t): boolean;
+begin
+  if !isundefined(port_tag) then
+    if port_tag = t then return true; end;
+  end;
+  if LOOKUPS_HOLD_TAGS then
+    if s1.valid then
+      if s1.ltag = t then return true; end;
+    end;
+    if s2.valid then
+      if s2.ltag = t then return true; end;
+    end;
+  end;
+  for i: id_t do
+    if miss[i].state != NONE then
+      if miss[i].ltag = t then return true; end;
+    end;
+  end;
+  if walk.state != IDLE then
+    if walk.ltag = t then return true; end;
+  end;
+  for k := 0 to QDEPTH-1 do
+    if k < qn then
+      if q[k].kind = FILL then
+        if q[k].ltag = t then return true; end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- Response to the core. A response seen after the acknowledge must not
+-- carry a translation that the acknowledged shootdown covered.
+procedure respond(id: id_t; key: key_t; ekey: key_t; stale: boolean);
+begin
+  assert busy[id] "response to a request that is not outstanding";
+  assert ekey = key "translation of another context";
+  assert !(acked & stale) "stale translation after the acknowledge";
+  busy[id] := false;
+end;
+
+procedure clear_entry(var e: entry_t);
+begin
+  e.valid := false;
+  undefine e.ltag;
+  undefine e.ekey;
+  undefine e.stale;
+end;
+
+procedure clear_walk();
+begin
+  undefine walk;
+  walk.state := IDLE;
+end;
+
+procedure pop_queue();
+begin
+  for k := 0 to QDEPTH-2 do
+    if k + 1 < qn then
+      q[k] := q[k+1];
+    end;
+  end;
+  qn := qn - 1;
+  undefine q[qn];
+  qphase := 0;
+end;
+
+-- Retirement squashes the queued fills that carry a retiring tag. A
+-- squashed fill still reports done to its walk.
+procedure squash_fills(ret: tagmask_t; var done: boolean; var mine: boolean);
+var
+  n: 0..QDEPTH;
+  kept: array [0..QDEPTH-1] of qent_t;
+begin
+  n := 0;
+  undefine kept;
+  for j := 0 to QDEPTH-1 do
+    if j < qn then
+      if q[j].kind = FILL & ret[q[j].ltag] then
+        done := true;
+        if q[j].mine then mine := true; end;
+        if j = 0 then qphase := 0; end;
+      else
+        kept[n] := q[j];
+        n := n + 1;
+      end;
+    end;
+  end;
+  q := kept;
+  qn := n;
+end;
+
+procedure push_queue(e: qent_t);
+begin
+  assert qn < QDEPTH "maintenance queue overflow";
+  q[qn] := e;
+  qn := qn + 1;
+end;
+
+startstate "reset"
+  core_key := 0;
+  undefine port_tag;
+  for i: id_t do
+    busy[i] := false;
+    undefine miss[i];
+    miss[i].state := NONE;
+  end;
+  for w: way_t do
+    clear_entry(set_a[w]);
+  end;
+  clear_entry(set_b);
+  undefine s1;
+  s1.valid := false;
+  undefine s2;
+  s2.valid := false;
+  undefine s3;
+  s3.valid := false;
+  undefine q;
+  qn := 0;
+  qphase := 0;
+  scr_active := false;
+  undefine scr_next;
+  scr_clear := 0;
+  clear_walk();
+  for t: tag_t do
+    undefine map[t];
+    map[t].state := FREE;
+    hold_reg[t] := false;
+  end;
+  tag_wait := false;
+  cmd_valid := false;
+  undefine cmd_kind;
+  undefine cmd_key;
+  eng := E_IDLE;
+  undefine eng_count;
+  undefine eng_mask;
+  eng_flush := false;
+  eng_retire := false;
+  acked := true;
+end;
+
+-- One clock cycle. The ruleset parameters are the inputs of the cycle:
+-- what the core asks for, what the OS agent does, whether the engine takes
+-- the queued command, whether the memory returns the outstanding read, and
+-- the replacement victim.
+ruleset
+  core_op: 0..3;        -- 0 idle, 1 lookup piece A, 2 lookup piece B, 3 context switch
+  os_op: 0..5;          -- 0 idle, 1..2 VA edit and fence, 3..4 ASID, 5 flush-all
+  start: boolean;
+  mem: boolean;
+  victim: way_t
+do
+rule "cycle"
+  (os_op = 0 | (!cmd_valid & eng = E_IDLE))
+  & (!start | (cmd_valid & eng = E_IDLE))
+  & (!mem | walk.state = READ)
+  & (core_op != 2 | core_key = SPLIT_KEY)
+  & (victim = 0 | (set_a[0].valid & set_a[1].valid))
+==>
+var
+  hold_now: tagmask_t;
+  ret: tagmask_t;
+  mark: tagmask_t;
+  active: tagmask_t;
+  scope: tagmask_t;
+  split_set: boolean;
+  split_tag: tag_t;
+  slot_taken: boolean;
+  grant: boolean;
+  free_id: id_t;
+  have_id: boolean;
+  written_a: array [way_t] of boolean;
+  written_b: boolean;
+  fill_done: boolean;
+  fill_mine: boolean;
+  prb_done: boolean;
+  flush_swept: boolean;
+  flush_now: boolean;
+  nxt_s1: lookup_t;
+  nxt_s2: result_t;
+  match: boolean;
+  nmatch: 0..NWAY;
+  hitstale: boolean;
+  hitkey: key_t;
+  e: qent_t;
+  attach_now: boolean;
+  resolve_ok: boolean;
+  alloc: boolean;
+  new_port_tag: tag_t;
+  port_clear: boolean;
+  walk_was_idle: boolean;
+  hold_marked: boolean;
+  done_way: boolean;
+  target: way_t;
+  scr_clear_set: 0..2;
+  new_miss: boolean;
+begin
+  for t: tag_t do
+    hold_now[t] := held(t);
+    ret[t] := false;
+    mark[t] := false;
+    scope[t] := false;
+  end;
+  for w: way_t do
+    written_a[w] := false;
+  end;
+  written_b := false;
+  split_set := false;
+  undefine split_tag;
+  fill_done := false;
+  fill_mine := false;
+  prb_done := false;
+  flush_swept := false;
+  flush_now := false;
+  port_clear := false;
+  attach_now := false;
+  hold_marked := false;
+  walk_was_idle := walk.state = IDLE;
+
+  -- OS agent: edit the page table, then queue the shootdown.
+  -- Every copy of the edited translation is stale from here on.
+  if os_op != 0 then
+    cmd_valid := true;
+    acked := false;
+    if os_op <= 2 then
+      cmd_kind := VA;
+      cmd_key := os_op - 1;
+    elsif os_op <= 4 then
+      cmd_kind := ASID;
+      cmd_key := os_op - 3;
+    else
+      cmd_kind := ALL;
+      cmd_key := 0;
+    end;
+    for w: way_t do
+      if set_a[w].valid then
+        if key_covered(cmd_kind, cmd_key, set_a[w].ekey) then set_a[w].stale := true; end;
+      end;
+    end;
+    if set_b.valid then
+      if key_covered(cmd_kind, cmd_key, set_b.ekey) then set_b.stale := true; end;
+    end;
+    if s2.valid & s2.hit then
+      if key_covered(cmd_kind, cmd_key, s2.ekey) then s2.stale := true; end;
+    end;
+    if s3.valid then
+      if key_covered(cmd_kind, cmd_key, s3.ekey) then s3.stale := true; end;
+    end;
+    for j := 0 to QDEPTH-1 do
+      if j < qn then
+        if q[j].kind = FILL then
+          if key_covered(cmd_kind, cmd_key, q[j].ekey) then q[j].stale := true; end;
+        end;
+      end;
+    end;
+    if walk.state != IDLE then
+      if key_covered(cmd_kind, cmd_key, walk.key) then walk.stale := true; end;
+    end;
+  end;
+
+  -- Engine: drain count and the acknowledge
+  if eng = E_DRAIN then
+    if FLUSH_SWEPT_AT_DRAIN & eng_flush & eng_count = DRAIN_CYCLES then
+      flush_swept := true;
+    end;
+    if eng_count = 0 then
+      acked := true;
+      cmd_valid := false;
+      undefine cmd_kind;
+      undefine cmd_key;
+      eng := E_IDLE;
+      undefine eng_count;
+      undefine eng_mask;
+      eng_flush := false;
+      eng_retire := false;
+    else
+      eng_count := eng_count - 1;
+    end;
+  end;
+
+  -- Engine: walk marks that land one cycle after the scope
+  if eng = E_MARK then
+    mark := eng_mask;
+    if eng_retire then
+      eng := E_DRAIN;
+      eng_count := DRAIN_CYCLES;
+    else
+      eng := E_PROBE_ENQ;
+    end;
+  end;
+
+  -- Responses seen at the port this cycle
+  if s3.valid then
+    respond(s3.id, s3.key, s3.ekey, s3.stale);
+  end;
+
+  -- Walk result this cycle, for the split bypass
+  if walk.state = RET & qn < QDEPTH & walk.key = SPLIT_KEY then
+    split_set := true;
+    split_tag := walk.ltag;
+  end;
+
+  -- Engine starts a command: scope, retirement and walk marks in one cycle
+  if start then
+    for t: tag_t do
+      scope[t] := covers(cmd_kind, cmd_key, t);
+    end;
+    eng_retire := cmd_kind != VA;
+    if cmd_kind = VA then
+      for t: tag_t do
+        if scope[t] & map[t].split then eng_retire := true; end;
+        if SPLIT_BYPASS & split_set then
+          if split_tag = t & scope[t] then eng_retire := true; end;
+        end;
+      end;
+    end;
+    if eng_retire then
+      for t: tag_t do
+        if scope[t] & map[t].state = ACTIVE then ret[t] := true; end;
+      end;
+    end;
+    eng_flush := cmd_kind = ALL;
+    flush_now := eng_flush;
+    eng_mask := scope;
+    if MARK_IN_SCOPE_CYCLE then
+      mark := scope;
+      if eng_retire then
+        eng := E_DRAIN;
+        eng_count := DRAIN_CYCLES;
+      else
+        eng := E_PROBE_ENQ;
+      end;
+    else
+      eng := E_MARK;
+    end;
+  end;
+
+  -- Local tag map: resolve for the core port, or evict
+  resolve_ok := false;
+  alloc := false;
+  undefine new_port_tag;
+  tag_wait := false;
+  if isundefined(port_tag) & core_op != 3 then
+    for t: tag_t do
+      if map[t].state = ACTIVE & map[t].key = core_key then
+        if !RESOLVE_SKIPS_RETIRING | !ret[t] then
+          resolve_ok := true;
+          new_port_tag := t;
+        end;
+      end;
+    end;
+    if !resolve_ok then
+      for t: tag_t do
+        if !alloc & map[t].state = FREE then
+          alloc := true;
+          assert !hold_now[t] "tag reused while still held";
+          map[t].state := ACTIVE;
+          map[t].key := core_key;
+          map[t].split := false;
+          map[t].swept := false;
+          map[t].in_sweep := false;
+        end;
+      end;
+      if !alloc then
+        tag_wait := true;
+        -- evict an ACTIVE entry that the port does not hold
+        for t: tag_t do
+          if map[t].state = ACTIVE & map[t].key != core_key then
+            ret[t] := true;
+          end;
+        end;
+      end;
+    end;
+  end;
+
+  for t: tag_t do
+    active[t] := map[t].state = ACTIVE & !ret[t];
+  end;
+  if !isundefined(port_tag) then
+    if ret[port_tag] then port_clear := true; end;
+  end;
+
+  -- Slice slot: maintenance, then the lookup, then the scrubber
+  slot_taken := false;
+  if qn > 0 then
+    if q[0].kind = FILL | qphase = 0 then
+      slot_taken := true;
+    end;
+  end;
+
+  have_id := false;
+  for i: id_t do
+    if !have_id & !busy[i] then
+      have_id := true;
+      free_id := i;
+    end;
+  end;
+
+  grant := (core_op = 1 | core_op = 2) & !isundefined(port_tag) & have_id & !slot_taken;
+  undefine nxt_s1;
+  nxt_s1.valid := false;
+  if grant then
+    busy[free_id] := true;
+    nxt_s1.valid := true;
+    nxt_s1.id := free_id;
+    if core_op = 1 then nxt_s1.piece := PA; else nxt_s1.piece := PB; end;
+    nxt_s1.ltag := port_tag;
+    nxt_s1.key := core_key;
+    slot_taken := true;
+  end;
+
+  -- Lookup cycle 1: compare against the set as read in cycle 0
+  undefine nxt_s2;
+  nxt_s2.valid := false;
+  if s1.valid then
+    nmatch := 0;
+    match := false;
+    if s1.piece = PA then
+      for w: way_t do
+        if set_a[w].valid then
+          if set_a[w].ltag = s1.ltag then
+            nmatch := nmatch + 1;
+            match := true;
+            hitstale := set_a[w].stale;
+            hitkey := set_a[w].ekey;
+          end;
+        end;
+      end;
+    else
+      if set_b.valid then
+        if set_b.ltag = s1.ltag then
+          nmatch := 1;
+          match := true;
+          hitstale := set_b.stale;
+          hitkey := set_b.ekey;
+        end;
+      end;
+    end;
+    assert nmatch <= 1 "two ways hit";
+    nxt_s2.valid := true;
+    nxt_s2.id := s1.id;
+    nxt_s2.piece := s1.piece;
+    nxt_s2.ltag := s1.ltag;
+    nxt_s2.key := s1.key;
+    nxt_s2.hit := match;
+    if match then
+      nxt_s2.ekey := hitkey;
+      nxt_s2.stale := hitstale;
+    end;
+  end;
+
+  -- Lookup cycle 2: a hit goes to the port register, a miss to the table
+  new_miss := s2.valid & !s2.hit;
+  if s2.valid & s2.hit then
+    s3 := s2;
+  else
+    undefine s3;
+    s3.valid := false;
+  end;
+
+  -- Scrub clear of the set read in the previous cycle (applied below)
+  scr_clear_set := scr_clear;
+  scr_clear := 0;
+
+  -- Maintenance queue head
+  if qn > 0 then
+    e := q[0];
+    if qphase = 0 then
+      qphase := 1;
+    elsif e.kind = FILL then
+      if active[e.ltag] then
+        assert map[e.ltag].key = e.ekey "entry written under a reused tag";
+        if e.piece = PA then
+          done_way := false;
+          for w: way_t do
+            if !done_way & set_a[w].valid then
+              if set_a[w].ltag = e.ltag then
+                target := w;
+                done_way := true;
+              end;
+            end;
+          end;
+          for w: way_t do
+            if !done_way & !set_a[w].valid then
+              target := w;
+              done_way := true;
+            end;
+          end;
+          if !done_way then
+            target := victim;
+          end;
+          set_a[target].valid := true;
+          set_a[target].ltag := e.ltag;
+          set_a[target].ekey := e.ekey;
+          set_a[target].stale := e.stale;
+          written_a[target] := true;
+        else
+          set_b.valid := true;
+          set_b.ltag := e.ltag;
+          set_b.ekey := e.ekey;
+          set_b.stale := e.stale;
+          written_b := true;
+        end;
+      end;
+      fill_done := true;
+      fill_mine := e.mine;
+      pop_queue();
+    else
+      -- probe: clear the matching ways of the owning set
+      for w: way_t do
+        if set_a[w].valid then
+          if e.mask[set_a[w].ltag] then clear_entry(set_a[w]); end;
+        end;
+      end;
+      prb_done := true;
+      pop_queue();
+    end;
+  end;
+
+  -- Retirement squashes queued fills
+  squash_fills(ret, fill_done, fill_mine);
+
+  -- Scrubber
+  if scr_clear_set = 1 then
+    for w: way_t do
+      if set_a[w].valid & !written_a[w] then
+        if map[set_a[w].ltag].in_sweep then clear_entry(set_a[w]); end;
+      end;
+    end;
+  elsif scr_clear_set = 2 then
+    if set_b.valid & !written_b then
+      if map[set_b.ltag].in_sweep then clear_entry(set_b); end;
+    end;
+    -- sweep finished
+    for t: tag_t do
+      if map[t].state = RETIRED then
+        if map[t].in_sweep then
+          map[t].swept := true;
+          map[t].in_sweep := false;
+        end;
+      end;
+    end;
+    scr_active := false;
+    undefine scr_next;
+  end;
+  if scr_active then
+    if !slot_taken & scr_next < 2 then
+      scr_clear := scr_next + 1;
+      scr_next := scr_next + 1;
+      slot_taken := true;
+    end;
+  elsif scr_clear_set = 0 then
+    for t: tag_t do
+      if map[t].state = RETIRED & !map[t].swept then
+        map[t].in_sweep := true;
+        scr_active := true;
+        scr_next := 0;
+      end;
+    end;
+  end;
+
+  -- Flush-all clears every valid bit in the scope cycle
+  if flush_now then
+    for w: way_t do
+      clear_entry(set_a[w]);
+    end;
+    clear_entry(set_b);
+  end;
+
+  -- Walk context
+  switch walk.state
+    case READ:
+      if mark[walk.ltag] then
+        if mem then
+          walk.stale := false;
+          walk.drop := false;
+        else
+          walk.drop := true;
+        end;
+      elsif mem then
+        if walk.drop then
+          walk.stale := false;
+          walk.drop := false;
+        else
+          walk.state := RET;
+        end;
+      end;
+    case RET:
+      if mark[walk.ltag] then
+        walk.state := READ;
+        walk.stale := false;
+        walk.drop := false;
+      elsif qn < QDEPTH then
+        e.kind := FILL;
+        e.piece := walk.piece;
+        e.ltag := walk.ltag;
+        e.ekey := walk.key;
+        e.stale := walk.stale;
+        e.mine := true;
+        undefine e.mask;
+        push_queue(e);
+        if walk.key = SPLIT_KEY & active[walk.ltag] then
+          map[walk.ltag].split := true;
+        end;
+        for i: id_t do
+          if miss[i].state = ATTACHED then
+            respond(i, miss[i].key, walk.key, walk.stale);
+            undefine miss[i];
+            miss[i].state := NONE;
+          end;
+        end;
+        walk.state := HOLD;
+        walk.fill_wait := true;
+        walk.hold := HOLD_AFTER_FILL;
+      end;
+    case HOLD:
+      if mark[walk.ltag] then
+        hold_marked := true;
+        for j := 0 to QDEPTH-1 do
+          if j < qn then q[j].mine := false; end;
+        end;
+        clear_walk();
+      elsif walk.fill_wait then
+        if fill_done & fill_mine then
+          walk.fill_wait := false;
+        end;
+      end;
+  end;
+
+  -- Misses waiting in the table attach to a matching walk
+  for i: id_t do
+    if miss[i].state = WAITING & walk.state != IDLE then
+      if miss[i].piece = walk.piece & miss[i].ltag = walk.ltag then
+        if walk.state = HOLD then
+          respond(i, miss[i].key, walk.key, walk.stale);
+          undefine miss[i];
+          miss[i].state := NONE;
+          attach_now := true;
+        else
+          miss[i].state := ATTACHED;
+        end;
+      end;
+    end;
+  end;
+
+  -- A finished walk frees only in a cycle with no attach
+  if walk.state = HOLD & !walk.fill_wait then
+    if walk.hold > 0 then
+      walk.hold := walk.hold - 1;
+    elsif !attach_now then
+      for j := 0 to QDEPTH-1 do
+        if j < qn then q[j].mine := false; end;
+      end;
+      clear_walk();
+    end;
+  end;
+
+  -- A context that was idle goes to a waiting miss
+  if walk_was_idle then
+    for i: id_t do
+      if walk.state = IDLE & miss[i].state = WAITING then
+        walk.state := READ;
+        walk.piece := miss[i].piece;
+        walk.ltag := miss[i].ltag;
+        walk.key := map[miss[i].ltag].key;
+        walk.drop := false;
+        walk.stale := false;
+        undefine walk.fill_wait;
+        undefine walk.hold;
+      end;
+    end;
+    for i: id_t do
+      if miss[i].state = WAITING & walk.state = READ then
+        if miss[i].piece = walk.piece & miss[i].ltag = walk.ltag then
+          miss[i].state := ATTACHED;
+        end;
+      end;
+    end;
+  end;
+
+  -- New miss written at the end of cycle 2
+  if new_miss then
+    miss[s2.id].state := WAITING;
+    miss[s2.id].piece := s2.piece;
+    miss[s2.id].ltag := s2.ltag;
+    miss[s2.id].key := s2.key;
+  end;
+
+  -- Engine: probe into the maintenance queue behind queued fills
+  if eng = E_PROBE_ENQ & qn < QDEPTH then
+    undefine e;
+    e.kind := PROBE;
+    e.mask := eng_mask;
+    e.mine := false;
+    push_queue(e);
+    eng := E_PROBE_WAIT;
+  elsif eng = E_PROBE_WAIT & prb_done then
+    eng := E_DRAIN;
+    eng_count := DRAIN_CYCLES;
+  end;
+
+  -- Map: retirements, flush sweep and freeing
+  for t: tag_t do
+    if flush_swept & map[t].state = RETIRED then
+      map[t].swept := true;
+      map[t].in_sweep := false;
+    end;
+  end;
+  for t: tag_t do
+    if ret[t] then
+      map[t].state := RETIRED;
+      map[t].swept := !FLUSH_SWEPT_AT_DRAIN & flush_now;
+      map[t].in_sweep := false;
+    end;
+  end;
+  for t: tag_t do
+    if map[t].state = RETIRED & map[t].swept & !hold_reg[t] then
+      undefine map[t];
+      map[t].state := FREE;
+    end;
+  end;
+  hold_reg := hold_now;
+
+  -- Core port register
+  if core_op = 3 then
+    core_key := 1 - core_key;
+    undefine port_tag;
+  elsif port_clear then
+    undefine port_tag;
+  elsif resolve_ok then
+    port_tag := new_port_tag;
+  end;
+
+  -- Pipeline registers
+  s1 := nxt_s1;
+  s2 := nxt_s2;
+end;
+end;
+
+invariant "the port holds only ACTIVE tags"
+  !isundefined(port_tag) -> map[port_tag].state = ACTIVE;
+
+invariant "every outstanding request is in the pipeline or the miss table"
+  forall i: id_t do
+    busy[i] = ((s1.valid & s1.id = i) | (s2.valid & s2.id = i)
+               | (s3.valid & s3.id = i) | miss[i].state != NONE)
+  end;
+
+invariant "an attached miss has a walk that will answer it"
+  forall i: id_t do
+    miss[i].state = ATTACHED -> (walk.state = READ | walk.state = RET)
+  end;
