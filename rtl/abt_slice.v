@@ -1,5 +1,11 @@
 `include "abt_defs.vh"
 
+// One TLB slice: 128 sets of eight 4 KiB ways in SRAM plus a 32-entry
+// superpage array. A granted lookup drives the SRAM address in cycle 0, is
+// compared and reduced to one entry in cycle 1 and answers from registers in
+// cycle 2, so it never stalls. Fills and probes wait in one in-order queue
+// and take slots from the crossbar, while scrub slots clear retired tags one
+// set at a time.
 module abt_slice #(
     parameter SLICE_ID = 0
 ) (
@@ -54,5 +60,512 @@ module abt_slice #(
     input wire [`ABT_NLTAG-1:0] ltag_active,
     output wire [`ABT_NLTAG-1:0] hold_mask
 );
+
+  localparam NWAY = `ABT_NWAY;
+  localparam WAY_W = `ABT_WAY_W;
+  localparam SET_W = `ABT_SET_W;
+  localparam NSP = `ABT_NSP;
+  localparam NLTAG = `ABT_NLTAG;
+  localparam VPN_W = `ABT_VPN_W;
+  localparam TAG_W = `ABT_TAG_W;
+  localparam LTAG_W = `ABT_LTAG_W;
+  localparam CTX_W = `ABT_CTX_W;
+  localparam XL_W = `ABT_XL_W;
+  localparam ENT_W = `ABT_ENT_W;
+  localparam KEY_W = TAG_W + LTAG_W;
+  localparam SLICE_W = `ABT_SLICE_W;
+  localparam PAGE_W = VPN_W - SLICE_W;
+  localparam integer SLICE_NUMBER = SLICE_ID;
+  localparam [SLICE_W-1:0] SLICE = SLICE_NUMBER[SLICE_W-1:0];
+
+  // Queue. A fill is taken while two places are free and a probe while one
+  // is, so both can arrive in one cycle and a probe never waits behind fills
+  // alone.
+  localparam QUEUE_DEPTH = 4;
+  localparam COUNT_W = 3;
+  localparam [COUNT_W-1:0] FILL_LIMIT = 3'd2;
+  localparam [COUNT_W-1:0] PROBE_LIMIT = 3'd3;
+
+  // Fill entry fields
+  localparam Q_CTX = 0;
+  localparam Q_LTAG = Q_CTX + CTX_W;
+  localparam Q_VPN = Q_LTAG + LTAG_W;
+  localparam Q_XLATE = Q_VPN + VPN_W;
+  localparam Q_W = Q_XLATE + XL_W;
+
+  // Probe entry fields, with the owned page of this slice worked out on entry
+  localparam Q_MASK = 0;
+  localparam Q_FIRST = Q_MASK + NLTAG;
+  localparam Q_LAST = Q_FIRST + VPN_W;
+  localparam Q_OWN = Q_LAST + VPN_W;
+  localparam Q_PAGE = Q_OWN + 1;
+  localparam Q_PROBE_W = Q_PAGE + PAGE_W;
+
+  // Head steps
+  localparam PHASE_W = 2;
+  localparam [PHASE_W-1:0] PHASE_ISSUE = 2'd0;
+  localparam [PHASE_W-1:0] PHASE_COMPARE = 2'd1;
+  localparam [PHASE_W-1:0] PHASE_WRITE = 2'd2;
+
+  integer i;
+
+  // Probe preparation
+  wire [SLICE_W-1:0] probe_offset;
+  wire probe_own;
+  wire probe_carry;
+  // The low bits of the owned page always equal SLICE, so only the carry is
+  // used. The add keeps slice 7 free of a constant compare.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLICE_W-1:0] probe_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PAGE_W-1:0] probe_page;
+  wire [VPN_W-1:0] probe_last;
+  wire [Q_W-1:0] probe_entry;
+  wire [Q_W-1:0] fill_entry;
+
+  assign probe_offset = SLICE - prb_vpn[SLICE_W-1:0];
+  assign probe_own = probe_offset <= prb_pages;
+  assign {probe_carry, probe_low} = {1'b0, prb_vpn[SLICE_W-1:0]} + {1'b0, probe_offset};
+  assign probe_page = prb_vpn[VPN_W-1:SLICE_W] + {{(PAGE_W - 1) {1'b0}}, probe_carry};
+  assign probe_last = prb_vpn + {{(VPN_W - 3) {1'b0}}, prb_pages};
+
+  assign probe_entry = {
+    {(Q_W - Q_PROBE_W) {1'b0}}, probe_page, probe_own, probe_last, prb_vpn, prb_mask
+  };
+  assign fill_entry = {fill_xlate, fill_vpn, fill_ltag, fill_ctx};
+
+  // Queue storage, head at place 0
+  reg [Q_W-1:0] queue_data_reg[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] queue_probe_reg;
+  reg [COUNT_W-1:0] queue_count_reg;
+  wire fill_push;
+  wire probe_push;
+  wire queue_pop;
+  wire [COUNT_W-1:0] count_kept;
+  wire [COUNT_W-1:0] probe_place;
+
+  assign fill_ready  = rst_n && queue_count_reg <= FILL_LIMIT;
+  assign prb_ready   = rst_n && queue_count_reg <= PROBE_LIMIT;
+  assign fill_push   = fill_valid && fill_ready;
+  assign probe_push  = prb_valid && prb_ready;
+
+  assign count_kept  = queue_count_reg - {{(COUNT_W - 1) {1'b0}}, queue_pop};
+  assign probe_place = count_kept + {{(COUNT_W - 1) {1'b0}}, fill_push};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      queue_count_reg <= probe_place + {{(COUNT_W - 1) {1'b0}}, probe_push};
+    end
+  end
+
+  genvar place;
+  generate
+    for (place = 0; place < QUEUE_DEPTH; place = place + 1) begin : g_queue
+      wire [Q_W-1:0] kept_data;
+      wire kept_probe;
+
+      if (place < QUEUE_DEPTH - 1) begin : g_shift
+        assign kept_data  = queue_pop ? queue_data_reg[place+1] : queue_data_reg[place];
+        assign kept_probe = queue_pop ? queue_probe_reg[place+1] : queue_probe_reg[place];
+      end else begin : g_last
+        assign kept_data  = queue_data_reg[place];
+        assign kept_probe = queue_probe_reg[place];
+      end
+
+      always @(posedge clk) begin
+        if (fill_push && count_kept == place) begin
+          queue_data_reg[place] <= fill_entry;
+        end else if (probe_push && probe_place == place) begin
+          queue_data_reg[place] <= probe_entry;
+        end else begin
+          queue_data_reg[place] <= kept_data;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          queue_probe_reg[place] <= 1'b0;
+        end else if (fill_push && count_kept == place) begin
+          queue_probe_reg[place] <= 1'b0;
+        end else if (probe_push && probe_place == place) begin
+          queue_probe_reg[place] <= 1'b1;
+        end else begin
+          queue_probe_reg[place] <= kept_probe;
+        end
+      end
+    end
+  endgenerate
+
+  // Head fields
+  wire [Q_W-1:0] head;
+  wire head_valid;
+  wire head_probe;
+  wire [CTX_W-1:0] head_ctx;
+  wire [LTAG_W-1:0] head_ltag;
+  wire [VPN_W-1:0] head_vpn;
+  wire [XL_W-1:0] head_xlate;
+  wire head_superpage;
+  wire [NLTAG-1:0] head_mask;
+  wire [VPN_W-1:0] head_first;
+  wire [VPN_W-1:0] head_last;
+  wire head_own;
+  wire [PAGE_W-1:0] head_page;
+  wire [SET_W-1:0] maint_set;
+  wire [TAG_W-1:0] maint_tag;
+
+  assign head = queue_data_reg[0];
+  assign head_valid = queue_count_reg != {COUNT_W{1'b0}};
+  assign head_probe = queue_probe_reg[0];
+  assign head_ctx = head[Q_CTX+:CTX_W];
+  assign head_ltag = head[Q_LTAG+:LTAG_W];
+  assign head_vpn = head[Q_VPN+:VPN_W];
+  assign head_xlate = head[Q_XLATE+:XL_W];
+  assign head_superpage = head_xlate[`ABT_XL_SIZE_R] != `ABT_SIZE_4K;
+  assign head_mask = head[Q_MASK+:NLTAG];
+  assign head_first = head[Q_FIRST+:VPN_W];
+  assign head_last = head[Q_LAST+:VPN_W];
+  assign head_own = head[Q_OWN];
+  assign head_page = head[Q_PAGE+:PAGE_W];
+  assign maint_set = head_probe ? head_page[SET_W-1:0] : head_vpn[SET_W+SLICE_W-1:SLICE_W];
+  assign maint_tag = head_probe ? head_page[PAGE_W-1:SET_W] : head_vpn[VPN_W-1:VPN_W-TAG_W];
+
+  // Head sequencing. A 4 KiB fill reads its set, compares while the slot goes
+  // to others, then writes. An owned probe reads and clears. A superpage fill
+  // or a probe that owns no page needs no SRAM.
+  reg [PHASE_W-1:0] phase_reg;
+  reg [PHASE_W-1:0] phase_next;
+  wire issue;
+  wire slot;
+  wire fill_read;
+  wire fill_write;
+  wire superpage_fill;
+  wire probe_read;
+  wire probe_skip;
+  wire fill_compare;
+  wire probe_compare;
+
+  assign issue = phase_reg == PHASE_ISSUE && head_valid;
+  assign mnt_req = (issue && (!head_probe || head_own)) || phase_reg == PHASE_WRITE;
+  assign slot = mnt_req && mnt_grant;
+
+  assign fill_read = slot && issue && !head_probe && !head_superpage;
+  assign superpage_fill = slot && issue && !head_probe && head_superpage;
+  assign probe_read = slot && issue && head_probe;
+  assign probe_skip = issue && head_probe && !head_own;
+  assign fill_write = slot && phase_reg == PHASE_WRITE;
+  assign fill_compare = phase_reg == PHASE_COMPARE && !head_probe;
+  assign probe_compare = phase_reg == PHASE_COMPARE && head_probe;
+  assign queue_pop = fill_write || superpage_fill || probe_compare || probe_skip;
+
+  always @(*) begin
+    phase_next = phase_reg;
+    if (fill_read || probe_read) begin
+      phase_next = PHASE_COMPARE;
+    end else if (fill_compare) begin
+      phase_next = PHASE_WRITE;
+    end else if (probe_compare || fill_write) begin
+      phase_next = PHASE_ISSUE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= PHASE_ISSUE;
+    end else begin
+      phase_reg <= phase_next;
+    end
+  end
+
+  // SRAM slot (cycle 0). The lookup set is muxed last because it arrives
+  // late from the crossbar.
+  wire ram_read;
+  wire [SET_W-1:0] ram_set;
+  wire [ENT_W-1:0] ram_wdata;
+  wire ram_write_keep;
+  wire [NWAY*ENT_W-1:0] ram_rdata;
+  wire [NWAY-1:0] look_valid;
+  wire [WAY_W-1:0] look_victim;
+  reg [WAY_W-1:0] fill_way_reg;
+
+  assign ram_read = lk_valid || scr_grant || fill_read || probe_read;
+  assign ram_set = lk_valid ? lk_vpn[SET_W+SLICE_W-1:SLICE_W] : scr_grant ? scr_set : maint_set;
+  assign ram_wdata = {
+    head_xlate[`ABT_XL_GPPN_R],
+    head_xlate[`ABT_XL_GPERM_R],
+    head_xlate[`ABT_XL_VSPERM_R],
+    head_xlate[`ABT_XL_PPN_R],
+    head_ltag,
+    maint_tag
+  };
+
+  // A fill whose tag is no longer active still writes the macro but leaves
+  // the way invalid, which keeps ltag_active out of the macro enables.
+  assign ram_write_keep = ltag_active[head_ltag];
+
+  // Cycle 1 registers
+  reg s1_lookup_reg;
+  reg s1_scrub_reg;
+  reg [SET_W-1:0] s1_set_reg;
+  reg [`ABT_CORE_W-1:0] s1_core_reg;
+  reg [`ABT_ID_W-1:0] s1_id_reg;
+  reg [VPN_W-1:0] s1_vpn_reg;
+  reg [LTAG_W-1:0] s1_ltag_reg;
+  reg [NLTAG-1:0] scrub_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_lookup_reg <= 1'b0;
+      s1_scrub_reg  <= 1'b0;
+    end else begin
+      s1_lookup_reg <= lk_valid;
+      s1_scrub_reg  <= scr_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_set_reg <= ram_set;
+    if (lk_valid) begin
+      s1_core_reg <= lk_core;
+      s1_id_reg   <= lk_id;
+      s1_vpn_reg  <= lk_vpn;
+      s1_ltag_reg <= lk_ltag;
+    end
+    if (scr_grant) begin
+      scrub_mask_reg <= scr_mask;
+    end
+  end
+
+  // Way compare (cycle 1). A maintenance compare takes its key from the
+  // queue head, which stays put until the operation pops.
+  wire [ TAG_W-1:0] cmp_tag;
+  wire [LTAG_W-1:0] cmp_ltag;
+  wire [ NLTAG-1:0] cmp_mask;
+  wire [  NWAY-1:0] tag_equal;
+  wire [  NWAY-1:0] ltag_equal;
+  wire [  NWAY-1:0] in_mask;
+  wire [  NWAY-1:0] key_match;
+
+  assign cmp_tag  = s1_lookup_reg ? s1_vpn_reg[VPN_W-1:VPN_W-TAG_W] : maint_tag;
+  assign cmp_ltag = s1_lookup_reg ? s1_ltag_reg : head_ltag;
+  assign cmp_mask = s1_scrub_reg ? scrub_mask_reg : head_mask;
+
+  genvar way;
+  generate
+    for (way = 0; way < NWAY; way = way + 1) begin : g_cmp
+      // tag and local tag sit at the bottom of the entry
+      wire [KEY_W-1:0] entry_key;
+
+      assign entry_key = ram_rdata[way*ENT_W+:KEY_W];
+      assign tag_equal[way] = entry_key[`ABT_ENT_TAG_R] == cmp_tag;
+      assign ltag_equal[way] = entry_key[`ABT_ENT_LTAG_R] == cmp_ltag;
+      assign in_mask[way] = cmp_mask[entry_key[`ABT_ENT_LTAG_R]];
+    end
+  endgenerate
+
+  assign key_match = look_valid & tag_equal & ltag_equal;
+
+  // Hit way select, AND-OR over the one-hot match
+  reg [ENT_W-1:0] way_entry;
+  reg [WAY_W-1:0] way_index;
+  integer w;
+
+  always @(*) begin
+    way_entry = {ENT_W{1'b0}};
+    way_index = {WAY_W{1'b0}};
+    for (w = 0; w < NWAY; w = w + 1) begin
+      way_entry = way_entry | ({ENT_W{key_match[w]}} & ram_rdata[w*ENT_W+:ENT_W]);
+      way_index = way_index | ({WAY_W{key_match[w]}} & w[WAY_W-1:0]);
+    end
+  end
+
+  // Fill way: the matching entry, else the first free way, else the victim
+  reg [WAY_W-1:0] free_index;
+  reg free_seen;
+
+  always @(*) begin
+    free_index = {WAY_W{1'b0}};
+    free_seen  = 1'b0;
+    for (w = 0; w < NWAY; w = w + 1) begin
+      if (!look_valid[w] && !free_seen) begin
+        free_index = w[WAY_W-1:0];
+        free_seen  = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_compare) begin
+      fill_way_reg <= |key_match ? way_index : free_seen ? free_index : look_victim;
+    end
+  end
+
+  // Probe and scrub clears
+  wire clear_en;
+  wire [NWAY-1:0] clear_ways;
+
+  assign clear_en   = probe_compare || s1_scrub_reg;
+  assign clear_ways = s1_scrub_reg ? look_valid & in_mask : look_valid & tag_equal & in_mask;
+
+  // Superpage compare runs beside the way compare
+  wire sp_hit;
+  wire [NSP-1:0] sp_match;
+  wire [XL_W-1:0] sp_xlate;
+  reg [NSP-1:0] s2_sp_touch_reg;
+
+  abt_superpage u_superpage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .look_vpn(s1_vpn_reg),
+      .look_ltag(s1_ltag_reg),
+      .look_hit(sp_hit),
+      .look_match(sp_match),
+      .look_xlate(sp_xlate),
+      .touch_match(s2_sp_touch_reg),
+      .fill_en(superpage_fill),
+      .fill_keep(ltag_active[head_ltag]),
+      .fill_ltag(head_ltag),
+      .fill_vpn(head_vpn),
+      .fill_xlate(head_xlate),
+      .probe_en(probe_read || probe_skip),
+      .probe_mask(head_mask),
+      .probe_first(head_first),
+      .probe_last(head_last),
+      .ret_mask(ret_mask),
+      .flush_all(flush_all)
+  );
+
+  // Result select. A 4 KiB way wins over a superpage that covers the same
+  // page under the same tag.
+  wire way_hit;
+  wire [XL_W-1:0] way_xlate;
+  wire [XL_W-1:0] hit_xlate;
+
+  assign way_hit = |key_match;
+  assign way_xlate = {
+    way_entry[`ABT_ENT_GPPN_R],
+    way_entry[`ABT_ENT_GPERM_R],
+    way_entry[`ABT_ENT_VSPERM_R],
+    `ABT_SIZE_4K,
+    way_entry[`ABT_ENT_PPN_R]
+  };
+  assign hit_xlate = way_hit ? way_xlate : sp_xlate;
+
+  // Cycle 2 registers
+  reg s2_valid_reg;
+  reg s2_hit_reg;
+  reg s2_way_hit_reg;
+  reg [`ABT_CORE_W-1:0] s2_core_reg;
+  reg [`ABT_ID_W-1:0] s2_id_reg;
+  reg [VPN_W-1:0] s2_vpn_reg;
+  reg [LTAG_W-1:0] s2_ltag_reg;
+  reg [XL_W-1:0] s2_xlate_reg;
+  reg [SET_W-1:0] s2_set_reg;
+  reg [WAY_W-1:0] s2_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s2_way_hit_reg <= 1'b0;
+      s2_sp_touch_reg <= {NSP{1'b0}};
+    end else begin
+      s2_valid_reg <= s1_lookup_reg;
+      s2_way_hit_reg <= s1_lookup_reg && way_hit;
+      s2_sp_touch_reg <= s1_lookup_reg && !way_hit ? sp_match : {NSP{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_lookup_reg) begin
+      s2_hit_reg   <= way_hit || sp_hit;
+      s2_core_reg  <= s1_core_reg;
+      s2_id_reg    <= s1_id_reg;
+      s2_vpn_reg   <= s1_vpn_reg;
+      s2_ltag_reg  <= s1_ltag_reg;
+      s2_xlate_reg <= hit_xlate;
+      s2_set_reg   <= s1_set_reg;
+      s2_way_reg   <= way_index;
+    end
+  end
+
+  assign res_valid = s2_valid_reg;
+  assign res_core = s2_core_reg;
+  assign res_id = s2_id_reg;
+  assign res_hit = s2_hit_reg;
+  assign res_vpn = s2_vpn_reg;
+  assign res_ltag = s2_ltag_reg;
+  assign res_xlate = s2_xlate_reg;
+
+  // Way storage. Valid and PLRU writes take the set from the queue head
+  // rather than from the slot mux, which keeps the grant inputs off those
+  // flops.
+  abt_slice_array u_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ram_read(ram_read),
+      .ram_write(fill_write),
+      .ram_set(ram_set),
+      .ram_write_set(maint_set),
+      .ram_write_way(fill_way_reg),
+      .ram_write_keep(ram_write_keep),
+      .ram_wdata(ram_wdata),
+      .ram_rdata(ram_rdata),
+      .look_set(s1_set_reg),
+      .look_valid(look_valid),
+      .look_victim(look_victim),
+      .clear_en(clear_en),
+      .clear_set(s1_set_reg),
+      .clear_ways(clear_ways),
+      .flush_all(flush_all),
+      .touch_en(s2_way_hit_reg),
+      .touch_set(s2_set_reg),
+      .touch_way(s2_way_reg)
+  );
+
+  // Completion pulses
+  reg fill_done_reg;
+  reg [CTX_W-1:0] fill_done_ctx_reg;
+  reg prb_done_reg;
+  reg scr_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_done_reg <= 1'b0;
+      prb_done_reg  <= 1'b0;
+      scr_done_reg  <= 1'b0;
+    end else begin
+      fill_done_reg <= fill_write || superpage_fill;
+      prb_done_reg  <= probe_compare || probe_skip;
+      scr_done_reg  <= s1_scrub_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_write || superpage_fill) begin
+      fill_done_ctx_reg <= head_ctx;
+    end
+  end
+
+  assign fill_done = fill_done_reg;
+  assign fill_done_ctx = fill_done_ctx_reg;
+  assign prb_done = prb_done_reg;
+  assign scr_done = scr_done_reg;
+
+  // Tags held by lookups in cycles 1 and 2 and by queued fills
+  reg [NLTAG-1:0] hold;
+
+  always @(*) begin
+    hold = {NLTAG{1'b0}};
+    hold[s1_ltag_reg] = s1_lookup_reg;
+    hold[s2_ltag_reg] = hold[s2_ltag_reg] | s2_valid_reg;
+    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+      if (i < queue_count_reg && !queue_probe_reg[i]) begin
+        hold[queue_data_reg[i][Q_LTAG+:LTAG_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign hold_mask = hold;
 
 endmodule

@@ -1,0 +1,151 @@
+`include "abt_defs.vh"
+
+// Way storage of one slice. Each way is two 128x64 macros holding the
+// 128-bit entry, while the valid bits and the tree-PLRU bits stay in flops so
+// that a probe, a scrub or a flush clears entries without an SRAM write.
+// Valid and replacement state of the set read in the previous cycle are shown
+// next to the macro outputs.
+module abt_slice_array (
+    input wire clk,
+    input wire rst_n,
+
+    // macro access (cycle 0)
+    input wire ram_read,
+    input wire ram_write,
+    input wire [`ABT_SET_W-1:0] ram_set,
+    input wire [`ABT_SET_W-1:0] ram_write_set,
+    input wire [`ABT_WAY_W-1:0] ram_write_way,
+    input wire ram_write_keep,
+    input wire [`ABT_ENT_W-1:0] ram_wdata,
+    output wire [`ABT_NWAY*`ABT_ENT_W-1:0] ram_rdata,
+
+    // state of the set under compare (cycle 1)
+    input  wire [`ABT_SET_W-1:0] look_set,
+    output wire [ `ABT_NWAY-1:0] look_valid,
+    output wire [`ABT_WAY_W-1:0] look_victim,
+
+    // valid clear of one set
+    input wire clear_en,
+    input wire [`ABT_SET_W-1:0] clear_set,
+    input wire [`ABT_NWAY-1:0] clear_ways,
+    input wire flush_all,
+
+    // replacement update on a hit
+    input wire touch_en,
+    input wire [`ABT_SET_W-1:0] touch_set,
+    input wire [`ABT_WAY_W-1:0] touch_way
+);
+
+  localparam NSET = `ABT_NSET;
+  localparam NWAY = `ABT_NWAY;
+  localparam WAY_W = `ABT_WAY_W;
+  localparam ENT_W = `ABT_ENT_W;
+  localparam MACRO_W = 64;
+  localparam PLRU_W = NWAY - 1;
+
+  // Tree PLRU node order: root, the two halves, then the four pairs. A node
+  // set to one sends the victim search to its upper child.
+  function [PLRU_W-1:0] plru_touch;
+    input [PLRU_W-1:0] tree;
+    input [WAY_W-1:0] way;
+    begin
+      plru_touch = tree;
+      plru_touch[0] = ~way[2];
+      plru_touch[1+way[2]] = ~way[1];
+      plru_touch[3+way[2:1]] = ~way[0];
+    end
+  endfunction
+
+  function [WAY_W-1:0] plru_victim;
+    input [PLRU_W-1:0] tree;
+    reg half;
+    reg quarter;
+    begin
+      half = tree[0];
+      quarter = half ? tree[2] : tree[1];
+      plru_victim = {half, quarter, tree[3+{half, quarter}]};
+    end
+  endfunction
+
+  // Macros
+  wire [NWAY-1:0] write_way_hot;
+  genvar way;
+  genvar half;
+  generate
+    for (way = 0; way < NWAY; way = way + 1) begin : g_way
+      assign write_way_hot[way] = ram_write_way == way;
+
+      for (half = 0; half < ENT_W / MACRO_W; half = half + 1) begin : g_half
+        abt_sram_1rw #(
+            .DEPTH (NSET),
+            .ADDR_W(`ABT_SET_W),
+            .DATA_W(MACRO_W)
+        ) u_sram (
+            .clk(clk),
+            .ce(ram_read || (ram_write && write_way_hot[way])),
+            .we(ram_write),
+            .addr(ram_set),
+            .wdata(ram_wdata[half*MACRO_W+:MACRO_W]),
+            .rdata(ram_rdata[way*ENT_W+half*MACRO_W+:MACRO_W])
+        );
+      end
+    end
+  endgenerate
+
+  // Valid bits
+  reg [NSET*NWAY-1:0] valid_reg;
+  wire [NWAY-1:0] clear_row;
+  wire [NWAY-1:0] write_base_row;
+  wire [NWAY-1:0] write_row;
+
+  // A fill written in the cycle of a scrub clear wins, because the scrub
+  // read the way before the fill replaced it.
+  assign clear_row = valid_reg[clear_set*NWAY+:NWAY] & ~clear_ways;
+  assign write_base_row = (clear_en && clear_set == ram_write_set) ? clear_row :
+      valid_reg[ram_write_set*NWAY+:NWAY];
+  assign write_row = (write_base_row & ~write_way_hot) |
+      (ram_write_keep ? write_way_hot : {NWAY{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_all) begin
+      valid_reg <= {NSET * NWAY{1'b0}};
+    end else begin
+      if (clear_en) begin
+        valid_reg[clear_set*NWAY+:NWAY] <= clear_row;
+      end
+      if (ram_write) begin
+        valid_reg[ram_write_set*NWAY+:NWAY] <= write_row;
+      end
+    end
+  end
+
+  assign look_valid = valid_reg[look_set*NWAY+:NWAY];
+
+  // Replacement bits. A hit and a fill write to one set in one cycle both
+  // count, the fill last.
+  reg [NSET*PLRU_W-1:0] plru_reg;
+  wire [PLRU_W-1:0] touch_tree;
+  wire [PLRU_W-1:0] write_base;
+  wire [PLRU_W-1:0] write_tree;
+
+  assign touch_tree = plru_touch(plru_reg[touch_set*PLRU_W+:PLRU_W], touch_way);
+  assign write_base = (touch_en && touch_set == ram_write_set) ? touch_tree :
+      plru_reg[ram_write_set*PLRU_W+:PLRU_W];
+  assign write_tree = plru_touch(write_base, ram_write_way);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plru_reg <= {NSET * PLRU_W{1'b0}};
+    end else begin
+      if (touch_en) begin
+        plru_reg[touch_set*PLRU_W+:PLRU_W] <= touch_tree;
+      end
+      if (ram_write) begin
+        plru_reg[ram_write_set*PLRU_W+:PLRU_W] <= write_tree;
+      end
+    end
+  end
+
+  assign look_victim = plru_victim(plru_reg[look_set*PLRU_W+:PLRU_W]);
+
+endmodule
