@@ -33,6 +33,8 @@ ci: lint elab test qemu
 -include model/model.mk
 -include formal/formal.mk
 -include dv/qemu/qemu.mk
+-include dv/coverage/coverage.mk
+-include syn/synth.mk
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))

@@ -548,8 +548,9 @@ cycles that no three-cycle answer owns.
      - ``id``, ``hit``, ``ppn``, ``size``, ``vsperm``, ``gperm``, ``gppn``.
        ``fault`` is NONE.
    * - FAULT
-     - ``id``, ``hit``, ``fault``. For GUEST also ``gpa`` and ``implicit``.
-       The translation fields carry no meaning.
+     - ``id``, ``hit``, ``fault``. For GUEST also ``gpa`` and ``implicit``,
+       and for a GUEST fault with ``implicit`` = 0 also ``vsperm``. The
+       other translation fields carry no meaning.
    * - FENCE
      - ``id``. Every other field is zero.
 
@@ -707,7 +708,19 @@ A GUEST fault reports ``gpa`` and ``implicit``:
   the root table, has ``implicit`` = 1 and ``gpa`` = bits 49:0 of that PTE's
   guest physical byte address.
 - A fault while translating the final GPA has ``implicit`` = 0 and ``gpa`` =
-  bits 49:0 of the GPA of the access, that is {guest PPN, VA[11:0]}.
+  the guest page address, {guest PPN, 12'h000}. A walk answers every miss
+  merged onto it, so it does not know each request's page offset. The L1
+  forms htval from ``gpa`` and its own VA[11:0].
+- A fault while translating the final GPA also returns ``vsperm`` of the
+  VS-stage leaf (0x6F for a Bare VS stage). The privileged specification
+  checks the VS-stage leaf (R, U, SUM, MXR and A) before the G-stage
+  translation of the final GPA, and these checks belong to the L1, so the L1
+  must apply them first and report a page fault instead of the guest-page
+  fault when one of them fails.
+- ``gpa`` holds GPA bits 49:0. When the fault is caused by GPA bits above 49
+  (vsatp Bare with a lookup address above 2^50, or a VS leaf whose PPN goes
+  past bit 49), the L1 takes the missing bits from its own VA or treats
+  htval as implementation-defined for that case.
 
 Faults are never cached. A later lookup of the same page walks again.
 
@@ -715,7 +728,8 @@ Translation results
 ~~~~~~~~~~~~~~~~~~~
 
 ``vsperm`` carries bits 7:1 of the VS-stage (or single-stage) leaf, and
-0x6F for a Bare VS stage. ``gperm`` carries {D, A, U, X, W, R} of the G-stage
+0x6F for a Bare VS stage. A Bare stage reports U set, so the L1 skips its U
+and SUM checks for that stage. ``gperm`` carries {D, A, U, X, W, R} of the G-stage
 leaf of the final GPA, and 0x3F for a Bare G stage.
 
 The cached page, and so ``size``, is the smaller of the VS-stage leaf and the
@@ -1270,9 +1284,14 @@ puts it in DRAIN.
 
 1. DRAIN. For the drain time after its reset, a side sends nothing, and
    accepts and drops every flit and every acknowledge it receives. The drain
-   time is long enough for the peer to answer any ``SYNC`` and to
-   acknowledge every command this side sent before its reset, so nothing
-   from before the reset is left on the wires when it ends.
+   time is 1,024 cycles. It is long enough for the peer to answer any
+   ``SYNC`` and to acknowledge every command this side sent before its
+   reset, so nothing from before the reset is left on the wires when it
+   ends. This rests on the peer answering a ``SYNC``, and acknowledging
+   every command it has fully received, within 1,024 cycles (this block
+   needs about 300). Acknowledge wires must be no slower than flit wires,
+   and an acknowledge and a flit seen in one cycle are taken acknowledge
+   first.
 2. WAIT. The side sends ``SYNC`` and waits. It drops command flits and
    acknowledges. ``SYNC_ACK`` moves it to RUN. A ``SYNC`` from the peer is
    answered with ``SYNC_ACK``, and once the side's own ``SYNC`` is out it
@@ -1391,8 +1410,10 @@ commands are lost), the shadows, the fault records, every register to its
 reset value, and the link state. During reset no port accepts a transfer.
 Every ready output and every valid output is low, and ``irq`` is low. In the
 first cycle after reset every port can accept: a lookup (answered locally,
-because the shadows are Bare), a context write, a fence, an AXI4-Lite read or
-write, and an inbound flit.
+because the shadows are Bare), a context write, an AXI4-Lite read or write,
+and an inbound flit. A fence presented in that cycle is handshaken when the
+engine starts it, two cycles later, as for any fence (the engine picks a
+source in one cycle and registers its scope in the next).
 
 The block has one clock domain, and its reset is that domain's reset. The
 environment must follow these rules:

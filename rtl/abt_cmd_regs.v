@@ -461,7 +461,7 @@ module abt_cmd_regs #(
     end
   end
 
-  assign irq = |(irq_status_reg & irq_enable_reg);
+  assign irq = rst_n && |(irq_status_reg & irq_enable_reg);
 
   // Read channel
   reg ar_full_reg;

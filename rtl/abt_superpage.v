@@ -115,7 +115,9 @@ module abt_superpage (
 
   assign hit_offset = page_offset(hit_entry[`ABT_XL_SIZE_R]);
   assign hit_ppn_low = (hit_entry[VPN_W-1:0] & ~hit_offset) | (look_vpn & hit_offset);
-  assign hit_gppn = (hit_entry[`ABT_XL_GPPN_R] & ~hit_offset) | (look_vpn & hit_offset);
+  // A V=0 entry has no G-stage permissions and must report a zero guest PPN
+  assign hit_gppn = (hit_entry[`ABT_XL_GPPN_R] & ~hit_offset) |
+      (look_vpn & hit_offset & {VPN_W{|hit_entry[`ABT_XL_GPERM_R]}});
 
   assign look_hit = |look_hits;
   assign look_match = look_hits;

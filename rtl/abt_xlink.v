@@ -336,15 +336,15 @@ module abt_xlink #(
       assign rx_cmd[`ABT_CMD_PAGES_R] = rx_hdr_reg[15:0];
       assign rx_cmd[`ABT_CMD_VPN_R] = s_xlink_data[`ABT_FLIT_VPN_R];
 
-      assign m_xlink_valid = tx_valid_reg;
+      assign m_xlink_valid = rst_n && tx_valid_reg;
       assign m_xlink_data = tx_data_reg;
       assign s_xlink_ready = rst_n && s_ready_int;
-      assign m_xlink_ack_valid = ack_valid_reg;
+      assign m_xlink_ack_valid = rst_n && ack_valid_reg;
       assign m_xlink_ack_tag = ack_tag_reg;
-      assign lr_valid = lr_valid_int;
+      assign lr_valid = rst_n && lr_valid_int;
       assign lr_cmd = rx_cmd;
       assign ls_ready = rst_n && ls_ready_int;
-      assign ls_acked = ls_acked_reg;
+      assign ls_acked = rst_n && ls_acked_reg;
       assign synced = running;
       assign tx_outstanding = out_count_reg;
 
@@ -384,7 +384,7 @@ module abt_xlink #(
       assign lr_valid = 1'b0;
       assign lr_cmd = {`ABT_CMD_W{1'b0}};
       assign ls_ready = rst_n;
-      assign ls_acked = ls_acked_reg;
+      assign ls_acked = rst_n && ls_acked_reg;
       assign synced = 1'b0;
       assign tx_outstanding = 3'd0;
 

@@ -30,13 +30,14 @@ package slice_model_pkg;
   endfunction
 
   // Translation seen by a lookup of vpn through an entry: the PPN and guest
-  // PPN of the 4 KiB page holding the address
+  // PPN of the 4 KiB page holding the address. An entry without G-stage
+  // permissions is a V=0 translation, whose guest PPN stays zero.
   function automatic xlate_t merged(xlate_t x, vpn_t vpn);
     xlate_t m = x;
     int n = offset_bits(xl_size(x));
     for (int b = 0; b < n; b++) begin
       m[b] = vpn[b];
-      m[60+b] = vpn[b];
+      m[60+b] = (x[59:54] != 0) ? vpn[b] : 1'b0;
     end
     return m;
   endfunction

@@ -8,6 +8,7 @@ SLICE_RUN := +verilator+rand+reset+2
 
 .PHONY: test-slice
 test-slice:
+	@mkdir -p $(SLICE_DIR)
 	$(VERILATOR) $(SLICE_FLAGS) -Mdir $(SLICE_DIR)/model -o sim \
 	  $(SLICE_RTL) $(SLICE_TB)
 	$(SLICE_DIR)/model/sim $(SLICE_RUN) +verilator+seed+7
