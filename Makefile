@@ -62,3 +62,7 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutants: each row of the table applied to a copy of the tree and run against its tests
+mutants:
+	@bash dv/mutants/run.sh
