@@ -26,7 +26,7 @@ TOP_TESTS :=
 
 all: lint elab test
 
-ci: lint elab test qemu
+ci: lint elab test qemu mutants-ci
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
@@ -66,3 +66,8 @@ clean:
 # Mutants: each row of the table applied to a copy of the tree and run against its tests
 mutants:
 	@bash dv/mutants/run.sh
+
+# Units whose own tests pass take part in CI
+MUTANT_CI_FILTER := abt_slice|abt_walk
+mutants-ci:
+	@MUTANT_FILTER='$(MUTANT_CI_FILTER)' bash dv/mutants/run.sh

@@ -42,6 +42,7 @@ export -f run_one
 export root out
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new tests rest; do
+  [[ $file =~ ${MUTANT_FILTER:-.} ]] || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$tests"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort | tee "$out/results.tsv"
 
