@@ -1,0 +1,130 @@
+/* Testbench helpers called through DPI-C */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "abt_regs.h"
+
+#ifdef __cplusplus
+#include "verilated.h"
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Errors the simulator has counted, failed assertions among them */
+int abt_tb_error_count(void) {
+#ifdef __cplusplus
+  return Verilated::threadContextp()->errorCount();
+#else
+  return 0;
+#endif
+}
+
+void abt_tb_exit(int code) {
+  fflush(stdout);
+  fflush(stderr);
+  exit(code);
+}
+
+/* Value of a register header macro by name; core selects the per-core block */
+unsigned abt_hdr_value(const char *name, int core, int *found) {
+  unsigned c = (unsigned)core;
+  *found = 1;
+#define ABT_HDR(n) \
+  if (strcmp(name, #n) == 0) return (unsigned)(n);
+#define ABT_HDR_CORE(n) \
+  if (strcmp(name, #n) == 0) return (unsigned)(n(c));
+  ABT_HDR(ABT_ID)
+  ABT_HDR(ABT_CAP)
+  ABT_HDR(ABT_CMD_OP)
+  ABT_HDR(ABT_CMD_ASID)
+  ABT_HDR(ABT_CMD_VMID)
+  ABT_HDR(ABT_CMD_ADDR_LO)
+  ABT_HDR(ABT_CMD_ADDR_HI)
+  ABT_HDR(ABT_CMD_PAGES)
+  ABT_HDR(ABT_CMD_PUSH)
+  ABT_HDR(ABT_QUEUE_STATUS)
+  ABT_HDR(ABT_PUSH_COUNT)
+  ABT_HDR(ABT_DEQ_COUNT)
+  ABT_HDR(ABT_DONE_COUNT)
+  ABT_HDR(ABT_IRQ_STATUS)
+  ABT_HDR(ABT_IRQ_ENABLE)
+  ABT_HDR(ABT_LINK_STATUS)
+  ABT_HDR(ABT_TAG_STATUS)
+  ABT_HDR(ABT_AXI_ERR_ADDR_LO)
+  ABT_HDR(ABT_AXI_ERR_ADDR_HI)
+  ABT_HDR(ABT_AXI_ERR_RESP)
+  ABT_HDR(ABT_CTXW_STATUS)
+  ABT_HDR_CORE(ABT_SATP_LO)
+  ABT_HDR_CORE(ABT_SATP_HI)
+  ABT_HDR_CORE(ABT_VSATP_LO)
+  ABT_HDR_CORE(ABT_VSATP_HI)
+  ABT_HDR_CORE(ABT_HGATP_LO)
+  ABT_HDR_CORE(ABT_HGATP_HI)
+  ABT_HDR_CORE(ABT_FAULT_INFO)
+  ABT_HDR_CORE(ABT_FAULT_COUNT)
+  ABT_HDR_CORE(ABT_FAULT_VA_LO)
+  ABT_HDR_CORE(ABT_FAULT_VA_HI)
+  ABT_HDR_CORE(ABT_FAULT_GPA_LO)
+  ABT_HDR_CORE(ABT_FAULT_GPA_HI)
+  ABT_HDR(ABT_ID_VALUE)
+  ABT_HDR(ABT_CAP_GSTAGE_MASK)
+  ABT_HDR(ABT_CAP_XLINK_MASK)
+  ABT_HDR(ABT_CAP_CORES_SHIFT)
+  ABT_HDR(ABT_CAP_CORES_MASK)
+  ABT_HDR(ABT_CAP_CONTEXTS_SHIFT)
+  ABT_HDR(ABT_CAP_CONTEXTS_MASK)
+  ABT_HDR(ABT_CAP_LTAGS_SHIFT)
+  ABT_HDR(ABT_CAP_LTAGS_MASK)
+  ABT_HDR(ABT_CMD_OP_STAGE_MASK)
+  ABT_HDR(ABT_CMD_OP_ADDR_EN_MASK)
+  ABT_HDR(ABT_CMD_OP_ASID_EN_MASK)
+  ABT_HDR(ABT_CMD_OP_VMID_EN_MASK)
+  ABT_HDR(ABT_STAGE_HOST)
+  ABT_HDR(ABT_STAGE_VS)
+  ABT_HDR(ABT_STAGE_G)
+  ABT_HDR(ABT_STAGE_ALL)
+  ABT_HDR(ABT_CMD_ASID_MASK)
+  ABT_HDR(ABT_CMD_VMID_MASK)
+  ABT_HDR(ABT_CMD_PAGES_MASK)
+  ABT_HDR(ABT_CMD_ADDR_LO_SHIFT)
+  ABT_HDR(ABT_CMD_ADDR_LO_MASK)
+  ABT_HDR(ABT_CMD_ADDR_HI_MASK)
+  ABT_HDR(ABT_QUEUE_DEPTH_MASK)
+  ABT_HDR(ABT_QUEUE_ENTRIES)
+  ABT_HDR(ABT_IRQ_DONE)
+  ABT_HDR(ABT_IRQ_FAULT)
+  ABT_HDR(ABT_IRQ_AXI_ERR)
+  ABT_HDR(ABT_IRQ_OVERFLOW)
+  ABT_HDR(ABT_IRQ_CTXW)
+  ABT_HDR(ABT_LINK_SYNCED_MASK)
+  ABT_HDR(ABT_LINK_TX_OUT_SHIFT)
+  ABT_HDR(ABT_LINK_TX_OUT_MASK)
+  ABT_HDR(ABT_TAG_FREE_MASK)
+  ABT_HDR(ABT_TAG_BUSY_CTX_SHIFT)
+  ABT_HDR(ABT_TAG_BUSY_CTX_MASK)
+  ABT_HDR(ABT_AXI_ERR_ADDR_HI_MASK)
+  ABT_HDR(ABT_AXI_ERR_RESP_MASK)
+  ABT_HDR(ABT_AXI_ERR_VALID_MASK)
+  ABT_HDR(ABT_CTXW_BAD_MASK)
+  ABT_HDR_CORE(ABT_CTXW_BAD)
+  ABT_HDR(ABT_FAULT_KIND_MASK)
+  ABT_HDR(ABT_FAULT_IMPLICIT_MASK)
+  ABT_HDR(ABT_FAULT_VALID_MASK)
+  ABT_HDR(ABT_FAULT_PAGE)
+  ABT_HDR(ABT_FAULT_GUEST)
+  ABT_HDR(ABT_FAULT_ACCESS)
+  ABT_HDR(ABT_FAULT_VA_LO_MASK)
+  ABT_HDR(ABT_FAULT_VA_HI_MASK)
+  ABT_HDR(ABT_FAULT_GPA_HI_MASK)
+#undef ABT_HDR
+#undef ABT_HDR_CORE
+  *found = 0;
+  return 0;
+}
+
+#ifdef __cplusplus
+}
+#endif
