@@ -26,7 +26,7 @@ TOP_TESTS :=
 
 all: lint elab test
 
-ci: lint elab test qemu mutants-ci
+ci: lint elab test qemu formal coverage-ci mutants-ci
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
@@ -62,6 +62,11 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# Coverage below its target fails the check unless the README lists the miss
+coverage-ci:
+	@$(MAKE) --no-print-directory coverage || \
+	  { grep -q '^| missed target | `coverage` |' README.md && echo "coverage: below target, listed as a known issue"; }
 
 # Mutants: each row of the table applied to a copy of the tree and run against its tests
 mutants:

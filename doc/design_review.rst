@@ -23,8 +23,8 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - A context frees only in a cycle with no attach, and an attach in that
        cycle keeps it answering.
-     - planned: directed attach in the last answering cycle, plus the
-       one-response-per-miss assertion with VPN check
+     - ``tb-coalesce_same_page``, ``tb-random_single`` with the one-response
+       assertion of the miss table checker, and the miss-table proof
    * - R2
      - A lookup reads the set one cycle before a fill is written, misses,
        finds the context already freed and starts a second walk. The second
@@ -33,8 +33,9 @@ architecture document and the Aberlour-TLB interface specification.
      - A finished walk stays matchable until its fill is written and every
        earlier lookup has been compared. A fill replaces a matching way.
        Waiting misses attach to a new walk. At most one way hits (assertion).
-     - planned: lookup accepted in the fill cycle with the read count checked
-       against the model, and the one-hot hit assertion under random traffic
+     - ``test-slice`` (fill into a set being read, duplicate fill), ``tb-
+       coalesce_same_page`` with the read count, and the one-hot hit
+       assertion
    * - R3
      - A core resolves its context to tag 9 in the cycle a fence retires tag
        9. The port keeps tag 9, hits covered entries after the acknowledge,
@@ -42,9 +43,8 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - A port loads a resolved tag only if it is ACTIVE and not retiring in
        that cycle. Core port registers count as tag holders.
-     - planned: resolve aligned with an ASID fence, plus a checker that no
-       lookup after an acknowledge carries a retired tag, and the Murphi
-       pipeline model
+     - ``tb-resolve_during_retire``, the pipeline Murphi model and the tag
+       life-cycle proof
    * - R4
      - A lookup accepted one cycle before a flush-all carries tag 7. The
        flush frees tag 7 at once, another context gets it, and the lookup's
@@ -52,8 +52,7 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - Lookups in slice cycles 0 to 2 hold their tag. A flush-all counts as
        a finished sweep only at its drain step.
-     - planned: flush-all on back-to-back lookups with a context switch right
-       after, and the Murphi pipeline model
+     - ``tb-flush_on_back_to_back_lookups`` and the pipeline Murphi model
    * - R5
      - HFENCE.GVMA by VMID or for all VMIDs retires the guest tags but leaves
        the G-stage cache, which is keyed by VMID. The next walk uses the old
@@ -61,8 +60,7 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - A G-stage command clears the G-cache entries of its VMID (or all) in
        the retirement cycle.
-     - planned: hypervisor remaps a guest page, issues HFENCE.GVMA by VMID
-       and by all, and the model checks the next translation
+     - ``tb-gstage_remap_gvma``
    * - R6
      - A miss waiting under tag 3 is walked after an ASID fence retired tag 3.
        The walk uses tag 3's VS-cache entries, reads a freed table and
@@ -71,8 +69,8 @@ architecture document and the Aberlour-TLB interface specification.
      - Retirement clears the VS-cache and superpage entries of the retired
        tags in the same cycle, and insertions under a tag that is not ACTIVE
        are dropped.
-     - planned: core at its walk cap with a waiting miss while a non-leaf PTE
-       changes and an ASID fence is issued
+     - ``tb-random_nested`` (ASID fences over waiting misses); no directed
+       test yet
    * - R7
      - A guest 2 MiB page over 4 KiB G-stage pages is cached as many 4 KiB
        entries in several slices. A VA fence for the 2 MiB page probes one set
@@ -80,9 +78,7 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - A walk whose cached page is smaller than its VS leaf marks its tag
        split. A VS-stage command by address on a split tag retires the tag.
-     - planned: split guest superpages (2 MiB over 4 KiB, 64 KiB over 4 KiB,
-       2 MiB over 64 KiB) followed by VA fences, every piece checked by the
-       model
+     - ``tb-split_superpage_va_fence``
    * - R8
      - After a reset in mid-traffic, an AXI read beat or a link acknowledge
        from before the reset matches a new walk or command with the same ID
@@ -92,9 +88,8 @@ architecture document and the Aberlour-TLB interface specification.
        the link drains for a fixed time, dropping everything it receives,
        then restarts with SYNC and SYNC_ACK, and the peer resends the
        commands it had not seen acknowledged.
-     - planned: reset in traffic with the memory model reset too, reset of
-       the block alone with the remote model running, and the Murphi link
-       model with a reset rule
+     - ``tb-reset_in_traffic``, ``tb-link_remote_reset`` and the link Murphi
+       model
    * - R9
      - Two lookups to one slice in consecutive cycles. The second read
        replaces the macro outputs before the first lookup's data select in
@@ -102,8 +97,8 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - The 8:1 select of the hit way is done in cycle 1 and only the chosen
        entry is registered.
-     - planned: back-to-back lookups to one slice and different sets every
-       cycle, checked by the model, and the cycle-1 path in synthesis
+     - ``test-slice`` (back-to-back lookups to different sets) and ``tb-
+       hit_latency``
    * - R10
      - The 12-cycle shootdown budget left out the remote leg and the queue
        wait. A busy remote engine or a long range delays the acknowledge, and
@@ -113,16 +108,14 @@ architecture document and the Aberlour-TLB interface specification.
        starts. Ranges probe at most 8 pages. The bound runs from the engine's
        start of the command (a dequeue for a global command) to this block's
        own acknowledge.
-     - planned: shootdown bound under full lookup and walk load with every
-       source busy, each command measured against 40 and 200 cycles
+     - ``tb-shootdown_bound_full_load`` and ``tb-shootdown_bound_nolink``
    * - R11
      - Free contexts go round-robin by core. With fixed walk lengths the
        phase can repeat so that one core never gets a context.
      - Medium
      - A freed context goes to the oldest waiting miss whose core is under
        its cap.
-     - planned: seven cores saturate the walk slots while one waits, with a
-       bound on its wait and the walk-bound invariant
+     - ``tb-walk_slot_starvation``
    * - R12
      - A VS-stage VA shootdown retires a split guest superpage in this block,
        but the L1s of the cores still hold pieces of it, which they cannot
@@ -131,8 +124,8 @@ architecture document and the Aberlour-TLB interface specification.
      - The L1 broadcast of a VS-stage command by address is widened to its
        whole ASID and VMID context. On its own HFENCE.VVMA by address, a
        core's L1 drops the whole context.
-     - planned: split guest superpage cached in the L1 model, then a global
-       and a remote VS-stage VA command, checked on every piece
+     - ``tb-split_superpage_va_fence`` and ``tb-global_under_load`` (L1
+       model)
    * - R13
      - Under vsatp Bare a guest lookup is a 50-bit GPA. Tags and merge
        compares that keep only VPN bits 35:0 let GPAs that differ in bits
@@ -140,16 +133,14 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - Tags keep VPN[37:10] and every merge and probe compare uses the full
        38-bit VPN.
-     - planned: vsatp Bare lookups to GPAs that differ only in bits 49:48,
-       from one and from two cores
+     - ``tb-gpa_bits_49_48`` and ``qemu-vsbare``
    * - R14
      - A stream of fences that cover a walk's context restarts it forever, so
        its misses are never answered.
      - Medium
      - After four restarts a walk is protected, and the engine holds off
        commands that cover it until it has answered.
-     - planned: fence storm on one context while its miss walks, with the
-       walk-bound invariant and a bound on the miss's answer
+     - ``tb-fence_storm_restart_limit``
    * - R15
      - A walk sets the split flag of a tag after the engine has read its
        scope but before it marks walks for restart. The command probes, the
@@ -157,5 +148,5 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - Scope read, retirement and restart marks happen in one cycle, and a
        split being set in that cycle counts as set.
-     - planned: VS-stage VA fence timed to land on the cycle a split walk
-       finishes, swept over offsets, and the Murphi pipeline model
+     - ``tb-inval_on_leaf_return`` and the split-race variant of the pipeline
+       Murphi model

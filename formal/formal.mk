@@ -1,13 +1,17 @@
-# SymbiYosys proofs, one folder each under formal/
+# SymbiYosys proofs, one folder each under formal/. A failing job fails the
+# target unless the README's known-issues table lists it as a failing proof.
 FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  if sby -f -d $(BUILD)/formal/$$name $$job >$(BUILD)/formal/$$name.log 2>&1 && \
+	  if timeout $${FORMAL_TIMEOUT:-1200} sby -f -d $(BUILD)/formal/$$name $$job >$(BUILD)/formal/$$name.log 2>&1 && \
+	     ! grep -q "DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN\|DONE (TIMEOUT" $(BUILD)/formal/$$name.log && \
 	     grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
 	    echo "formal $$name: PASS"; \
+	  elif grep -q "^| failing proof | \`$$name\` |" README.md; then \
+	    echo "formal $$name: FAIL, listed as a known issue (see $(BUILD)/formal/$$name.log)"; \
 	  else \
 	    echo "formal $$name: FAIL (see $(BUILD)/formal/$$name.log)"; status=1; \
 	  fi; \

@@ -401,7 +401,9 @@ module abt_core_port #(
         local_xlate[`ABT_XL_GPPN_R]  = s2_addr_reg[GPA_W-1:12];
       end
     end
+    // A local guest fault only comes from a Bare VS stage
     if (s2_fault_reg == `ABT_FAULT_GUEST) begin
+      local_xlate[`ABT_XL_VSPERM_R] = BARE_VSPERM;
       local_gpa = s2_addr_reg[GPA_W-1:0];
     end
   end

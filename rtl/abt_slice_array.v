@@ -92,60 +92,62 @@ module abt_slice_array (
     end
   endgenerate
 
-  // Valid bits
+  // Valid and replacement state, one row per set. Each row works out its own
+  // next value from the set compares, because indexed part-select writes
+  // become barrel shifters over all 1,024 bits in synthesis.
   reg [NSET*NWAY-1:0] valid_reg;
-  wire [NWAY-1:0] clear_row;
-  wire [NWAY-1:0] write_base_row;
-  wire [NWAY-1:0] write_row;
-
-  // A fill written in the cycle of a scrub clear wins, because the scrub
-  // read the way before the fill replaced it.
-  assign clear_row = valid_reg[clear_set*NWAY+:NWAY] & ~clear_ways;
-  assign write_base_row = (clear_en && clear_set == ram_write_set) ? clear_row :
-      valid_reg[ram_write_set*NWAY+:NWAY];
-  assign write_row = (write_base_row & ~write_way_hot) |
-      (ram_write_keep ? write_way_hot : {NWAY{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || flush_all) begin
-      valid_reg <= {NSET * NWAY{1'b0}};
-    end else begin
-      if (clear_en) begin
-        valid_reg[clear_set*NWAY+:NWAY] <= clear_row;
-      end
-      if (ram_write) begin
-        valid_reg[ram_write_set*NWAY+:NWAY] <= write_row;
-      end
-    end
-  end
-
-  assign look_valid = valid_reg[look_set*NWAY+:NWAY];
-
-  // Replacement bits. A hit and a fill write to one set in one cycle both
-  // count, the fill last.
   reg [NSET*PLRU_W-1:0] plru_reg;
-  wire [PLRU_W-1:0] touch_tree;
-  wire [PLRU_W-1:0] write_base;
-  wire [PLRU_W-1:0] write_tree;
+  wire [NWAY-1:0] keep_ways;
+  genvar set;
 
-  assign touch_tree = plru_touch(plru_reg[touch_set*PLRU_W+:PLRU_W], touch_way);
-  assign write_base = (touch_en && touch_set == ram_write_set) ? touch_tree :
-      plru_reg[ram_write_set*PLRU_W+:PLRU_W];
-  assign write_tree = plru_touch(write_base, ram_write_way);
+  assign keep_ways = ram_write_keep ? write_way_hot : {NWAY{1'b0}};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      plru_reg <= {NSET * PLRU_W{1'b0}};
-    end else begin
-      if (touch_en) begin
-        plru_reg[touch_set*PLRU_W+:PLRU_W] <= touch_tree;
+  generate
+    for (set = 0; set < NSET; set = set + 1) begin : g_set
+      wire clear_hit;
+      wire write_hit;
+      wire touch_hit;
+      wire [NWAY-1:0] row_cleared;
+      wire [NWAY-1:0] row;
+      wire [PLRU_W-1:0] tree;
+      wire [PLRU_W-1:0] tree_touched;
+
+      assign clear_hit = clear_en && clear_set == set;
+      assign write_hit = ram_write && ram_write_set == set;
+      assign touch_hit = touch_en && touch_set == set;
+      assign row = valid_reg[set*NWAY+:NWAY];
+      assign tree = plru_reg[set*PLRU_W+:PLRU_W];
+
+      // A fill written in the cycle of a scrub clear wins, because the scrub
+      // read the way before the fill replaced it.
+      assign row_cleared = clear_hit ? row & ~clear_ways : row;
+
+      always @(posedge clk) begin
+        if (!rst_n || flush_all) begin
+          valid_reg[set*NWAY+:NWAY] <= {NWAY{1'b0}};
+        end else if (write_hit) begin
+          valid_reg[set*NWAY+:NWAY] <= (row_cleared & ~write_way_hot) | keep_ways;
+        end else begin
+          valid_reg[set*NWAY+:NWAY] <= row_cleared;
+        end
       end
-      if (ram_write) begin
-        plru_reg[ram_write_set*PLRU_W+:PLRU_W] <= write_tree;
+
+      // A hit and a fill in one set both count, the fill last
+      assign tree_touched = touch_hit ? plru_touch(tree, touch_way) : tree;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          plru_reg[set*PLRU_W+:PLRU_W] <= {PLRU_W{1'b0}};
+        end else if (write_hit) begin
+          plru_reg[set*PLRU_W+:PLRU_W] <= plru_touch(tree_touched, ram_write_way);
+        end else begin
+          plru_reg[set*PLRU_W+:PLRU_W] <= tree_touched;
+        end
       end
     end
-  end
+  endgenerate
 
+  assign look_valid  = valid_reg[look_set*NWAY+:NWAY];
   assign look_victim = plru_victim(plru_reg[look_set*PLRU_W+:PLRU_W]);
 
 endmodule

@@ -85,6 +85,7 @@ module abt_superpage (
   reg [NSP-1:0] retire_hits;
   reg [VPN_W-1:0] entry_page;
   integer i;
+  integer slot;
 
   always @(*) begin
     for (i = 0; i < NSP; i = i + 1) begin
@@ -134,6 +135,7 @@ module abt_superpage (
   // since the last wrap of the used bits
   wire [NSP-1:0] fill_slot;
   wire [NSP-1:0] fill_write;
+  wire [NSP-1:0] field_write;
   wire [NSP-1:0] used_set;
   wire [NSP-1:0] used_next;
 
@@ -145,6 +147,11 @@ module abt_superpage (
       ~used_reg
   );
   assign fill_write = fill_en ? fill_slot : {NSP{1'b0}};
+
+  // Entry fields are also written into free and overlapped entries, which
+  // stay or become invalid. That keeps the overlap priority out of the field
+  // enables, where it made synthesis take minutes per slice.
+  assign field_write = fill_en ? ~valid_reg | fill_overlap | fill_slot : {NSP{1'b0}};
 
   assign used_set = used_reg | touch_match | fill_write;
   assign used_next = &used_set ? (touch_match | fill_write) : used_set;
@@ -168,11 +175,11 @@ module abt_superpage (
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < NSP; i = i + 1) begin
-      if (fill_write[i]) begin
-        ltag_reg[i]  <= fill_ltag;
-        vpn_reg[i]   <= fill_vpn;
-        xlate_reg[i] <= fill_xlate;
+    for (slot = 0; slot < NSP; slot = slot + 1) begin
+      if (field_write[slot]) begin
+        ltag_reg[slot]  <= fill_ltag;
+        vpn_reg[slot]   <= fill_vpn;
+        xlate_reg[slot] <= fill_xlate;
       end
     end
   end

@@ -276,7 +276,12 @@ module abt_top #(
   wire l1_inv_valid;
   wire [`ABT_NCORE-1:0] l1_inv_mask;
   wire [`ABT_CMD_W-1:0] l1_inv_cmd;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The engine's busy flag drives nothing at this level. It is kept on the
+  // port for the engine's own checker and proof.
   wire sd_busy;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Context shadows and faults
   wire [`ABT_NCORE*64-1:0] sh_satp;
@@ -591,8 +596,28 @@ module abt_top #(
           .clr_gpn(gc_clr_gpn)
       );
     end else begin : g_no_gcache
-      assign gc_lk_hit = 1'b0;
-      assign gc_lk_ppn = {`ABT_PPN_W{1'b0}};
+      // verilator lint_off UNUSEDSIGNAL
+      // Without the G stage the walker's G-cache requests have no load.
+      wire unused_gcache = &{
+        1'b0,
+        gc_lk_vmid,
+        gc_lk_gpn,
+        gc_ins_valid,
+        gc_ins_vmid,
+        gc_ins_gpn,
+        gc_ins_size,
+        gc_ins_ppn,
+        gc_ins_perm,
+        gc_clr_valid,
+        gc_clr_vmid_en,
+        gc_clr_vmid,
+        gc_clr_gpa_en,
+        gc_clr_gpn
+      };
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign gc_lk_hit  = 1'b0;
+      assign gc_lk_ppn  = {`ABT_PPN_W{1'b0}};
       assign gc_lk_size = `ABT_SIZE_4K;
       assign gc_lk_perm = {`ABT_GPERM_W{1'b0}};
     end

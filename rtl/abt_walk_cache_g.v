@@ -107,7 +107,9 @@ module abt_walk_cache_g (
   wire insert;
   wire use_pointer;
   wire [INDEX_W-1:0] victim;
+  wire [ENTRIES-1:0] field_write;
   integer e;
+  integer slot;
 
   assign ins_mask = low_mask(ins_size);
 
@@ -165,15 +167,24 @@ module abt_walk_cache_g (
     end
   end
 
+  // Entry fields are also written into free and overlapped entries, which
+  // stay or become invalid. That keeps the overlap priority out of the field
+  // enables, where it made synthesis take minutes.
+  assign field_write = insert ? ~valid_reg | overlap |
+      (use_pointer ? {{(ENTRIES - 1) {1'b0}}, 1'b1} << pointer_reg : {ENTRIES{1'b0}}) :
+      {ENTRIES{1'b0}};
+
   // entries hold the leaf base, so a lookup merges the GPA bits back in
   always @(posedge clk) begin
-    if (insert) begin
-      vmid_reg[victim] <= ins_vmid;
-      gpn_reg[victim]  <= ins_gpn & ~{11'd0, ins_mask};
-      mask_reg[victim] <= ins_mask;
-      size_reg[victim] <= ins_size;
-      ppn_reg[victim]  <= ins_ppn & ~{17'd0, ins_mask};
-      perm_reg[victim] <= ins_perm;
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      if (field_write[slot]) begin
+        vmid_reg[slot] <= ins_vmid;
+        gpn_reg[slot]  <= ins_gpn & ~{11'd0, ins_mask};
+        mask_reg[slot] <= ins_mask;
+        size_reg[slot] <= ins_size;
+        ppn_reg[slot]  <= ins_ppn & ~{17'd0, ins_mask};
+        perm_reg[slot] <= ins_perm;
+      end
     end
   end
 

@@ -105,7 +105,9 @@ module abt_walk_cache_vs (
   wire insert;
   wire [INDEX_W-1:0] victim;
   wire use_pointer;
+  wire [ENTRIES-1:0] field_write;
   integer e;
+  integer slot;
 
   assign lk_prefix  = lk_vpn[35:9];
   assign ins_prefix = ins_vpn[35:9] & prefix_mask(ins_level);
@@ -166,12 +168,22 @@ module abt_walk_cache_vs (
     end
   end
 
+  // Entry fields are also written into every free entry, which stays invalid,
+  // and into every entry of the same key, of which there is at most one. That
+  // keeps the key priority out of the field enables, where it made synthesis
+  // take minutes.
+  assign field_write = insert ? ~valid_reg | same_key |
+      (use_pointer ? {{(ENTRIES - 1) {1'b0}}, 1'b1} << pointer_reg : {ENTRIES{1'b0}}) :
+      {ENTRIES{1'b0}};
+
   always @(posedge clk) begin
-    if (insert) begin
-      ltag_reg[victim]   <= ins_ltag;
-      level_reg[victim]  <= ins_level;
-      prefix_reg[victim] <= ins_prefix;
-      ppn_reg[victim]    <= ins_ppn;
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      if (field_write[slot]) begin
+        ltag_reg[slot]   <= ins_ltag;
+        level_reg[slot]  <= ins_level;
+        prefix_reg[slot] <= ins_prefix;
+        ppn_reg[slot]    <= ins_ppn;
+      end
     end
   end
 

@@ -29,3 +29,7 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Keep the slice, walker and map hierarchy so ABC maps each unit once
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000

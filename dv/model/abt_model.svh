@@ -49,7 +49,7 @@ class abt_model;
 
   // Per-core L1 contents
   abt_l1_entry l1[NCORE][$];
-  int l1_size = 64;
+  localparam int L1_ENTRIES = 64;
 
   // Translations returned since reset, to judge whether a hit is plausible
   longint returned[string];
@@ -71,7 +71,6 @@ class abt_model;
   int broadcasts;
   int outcome_sets;
   int multi_outcome_sets;
-  bit quiet;
   bit fresh;
   bit link_synced;
 
@@ -331,7 +330,7 @@ class abt_model;
       e.lookup = l;
       e.rsp = r;
       l1[core].push_back(e);
-      if (l1[core].size() > l1_size) void'(l1[core].pop_front());
+      if (l1[core].size() > L1_ENTRIES) void'(l1[core].pop_front());
     end
   endfunction
 

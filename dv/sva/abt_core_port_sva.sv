@@ -86,8 +86,18 @@ module abt_core_port_sva #(
   // core side holds its request until accepted
   a_req_stable :
   assert property (s_req_valid && !s_req_ready |=> s_req_valid && $stable(req_payload));
-  a_req_op_known :
-  assert property (s_req_valid |-> s_req_op != 2'd3);
+
+  // reserved op 3: taken like a context write and dropped without a response
+  wire req_reserved = s_req_valid && s_req_op == 2'd3;
+
+  c_req_reserved :
+  cover property (req_reserved && s_req_ready);
+  a_reserved_taken :
+  assert property (req_reserved && !fence_out_reg |-> s_req_ready);
+  a_reserved_dropped :
+  assert property (req_reserved |-> !lk_valid && !fn_valid);
+  a_reserved_no_rsp :
+  assert property (req_reserved && s_req_ready |=> !s1_valid_reg);
 
   // fence handshake toward the engine
   a_fence_stable :

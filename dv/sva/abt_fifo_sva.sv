@@ -64,6 +64,12 @@ module abt_fifo_sva #(
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_ready && !m_valid);
 
+  // no item lost or duplicated
+  a_model_size :
+  assert property (model_q.size() == int'(count));
+  a_push_room :
+  assert property (push |-> model_q.size() < DEPTH);
+
 endmodule
 
 bind abt_fifo abt_fifo_sva #(

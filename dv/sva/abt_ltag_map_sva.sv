@@ -51,6 +51,18 @@ module abt_ltag_map_sva (
     end
   end
 
+  // A reset frees every tag at once, so the step from RETIRED to FREE is
+  // checked only between two cycles out of reset.
+  reg out_of_reset;
+  reg [NTAG-1:0] free_last;
+  reg [NTAG-1:0] swept_last;
+
+  always @(posedge clk) begin
+    out_of_reset <= rst_n;
+    free_last <= ltag_free;
+    swept_last <= retired_reg & swept_reg;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -78,8 +90,10 @@ module abt_ltag_map_sva (
   assert property ((ltag_active & ~active_reg) == '0 && (ltag_active & ret_mask) == '0);
   a_need_retired :
   assert property ((sweep_need & ~retired_reg) == '0);
+  a_reset_free :
+  assert property (!out_of_reset |-> ltag_free == '1);
   a_free_swept :
-  assert property ((ltag_free & ~$past(ltag_free)) == ($past(retired_reg & swept_reg) & ltag_free));
+  assert property (out_of_reset |-> (ltag_free & ~free_last) == (swept_last & ltag_free));
   a_alloc_free :
   assert property (miss_free |-> $onehot(alloc_vec) && (alloc_vec & ~ltag_free) == '0);
   a_evict_onehot :

@@ -38,7 +38,15 @@ module abt_shootdown_sva (
     input wire [`ABT_NCORE-1:0] l1_inv_mask,
     input wire [`ABT_CMD_W-1:0] l1_inv_cmd,
     input wire busy,
-    input wire [`ABT_CMD_W-1:0] cur_cmd_reg
+    input wire [`ABT_CMD_W-1:0] cur_cmd_reg,
+    input wire [`ABT_NLTAG-1:0] ltag_active,
+    input wire [`ABT_NLTAG-1:0] ent_virt,
+    input wire [`ABT_NLTAG*`ABT_VMID_W-1:0] ent_vmid,
+    input wire [`ABT_NLTAG*`ABT_ASID_W-1:0] ent_asid,
+    input wire [`ABT_NLTAG-1:0] ent_split,
+    input wire split_valid,
+    input wire [`ABT_LTAG_W-1:0] split_ltag,
+    input wire [`ABT_NSLICE-1:0] prb_done
 );
 
   localparam integer NCORE = `ABT_NCORE;
@@ -153,7 +161,89 @@ module abt_shootdown_sva (
   `ABT_STAGE_VS
   |-> !l1_inv_cmd[`ABT_CMD_ADDR_EN]);
 
+  // Scope, completion and drain of each command, against a reference scope
+  localparam integer NTAG = `ABT_NLTAG;
+  localparam integer ASID_W = `ABT_ASID_W;
+  localparam integer VMID_W = `ABT_VMID_W;
+  wire [NCORE+1:0] take_vec = {lr_take, gq_take, fn_take};
+  wire [NCORE+1:0] done_vec = {lr_done, gq_done, fn_done};
+
+  // Command in the engine, captured at its handshake
+  logic [NCORE+1:0] open_src;
+  logic [CMD_W-1:0] open_cmd;
+  logic [`ABT_NSLICE-1:0] answered;
+  logic retired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_src <= '0;
+      answered <= '0;
+      retired  <= 1'b0;
+    end else if (any_take) begin
+      open_src <= take_vec;
+      answered <= '0;
+      retired  <= 1'b0;
+      for (int k = 0; k < NCORE; k++) if (take_vec[k]) open_cmd <= fn_cmd[k*CMD_W+:CMD_W];
+      if (take_vec[NCORE]) open_cmd <= gq_cmd;
+      if (take_vec[NCORE+1]) open_cmd <= lr_cmd;
+    end else begin
+      if (any_done) open_src <= '0;
+      answered <= answered | prb_done;
+      if (rt_valid) retired <= 1'b1;
+    end
+  end
+
+  // Reference scope from the map entries of the scope cycle
+  wire [1:0] stage = open_cmd[`ABT_CMD_STAGE_R];
+  logic [NTAG-1:0] ref_cover;
+  logic ref_split;
+  logic ref_retire;
+
+  always_comb begin
+    ref_split = 1'b0;
+    for (int t = 0; t < NTAG; t++) begin
+      automatic logic asid_ok = !open_cmd[`ABT_CMD_ASID_EN] ||
+          ent_asid[t*ASID_W+:ASID_W] == open_cmd[`ABT_CMD_ASID_R];
+      automatic logic vmid_ok = !open_cmd[`ABT_CMD_VMID_EN] ||
+          ent_vmid[t*VMID_W+:VMID_W] == open_cmd[`ABT_CMD_VMID_R];
+      case (stage)
+        `ABT_STAGE_HOST: ref_cover[t] = !ent_virt[t] && asid_ok;
+        `ABT_STAGE_VS: ref_cover[t] = ent_virt[t] && vmid_ok && asid_ok;
+        `ABT_STAGE_G: ref_cover[t] = ent_virt[t] && vmid_ok;
+        default: ref_cover[t] = 1'b1;
+      endcase
+      if (ref_cover[t] && (ent_split[t] || (split_valid && split_ltag == t[`ABT_LTAG_W-1:0]))) begin
+        ref_split = 1'b1;
+      end
+    end
+    ref_retire = stage == `ABT_STAGE_ALL || stage == `ABT_STAGE_G ||
+        !open_cmd[`ABT_CMD_ADDR_EN] || open_cmd[`ABT_CMD_PAGES_R] > `ABT_PROBE_PAGES - 1 ||
+        (stage == `ABT_STAGE_VS && ref_split);
+  end
+
+  // A tag active from the cycle before the handshake on keeps its entry.
+  wire [NTAG-1:0] kept = ltag_active & $past(ltag_active) & $past(ltag_active, 2);
+
+  a_scope_marks :
+  assert property (rs_valid |-> ((rs_mask ^ ref_cover) & kept) == '0 &&
+      ((rt_mask ^ ref_cover) & kept) == '0 && ((vsc_clr_mask ^ ref_cover) & kept) == '0);
+  a_scope_retire :
+  assert property (rs_valid && ref_retire |-> rt_valid);
+
+  // Completion goes to the source that started, after every probe answer
+  // and the drain.
+  a_done_to_source :
+  assert property (any_done |-> done_vec == open_src);
+  a_done_after_probes :
+  assert property (any_done |-> retired || &answered);
+  a_done_after_drain :
+  assert property (any_done |-> $past(!rs_valid && prb_done == '0) &&
+      $past(!rs_valid && prb_done == '0, 2));
+  a_probe_only_open :
+  assert property (prb_valid != '0 |-> open_src != '0 && !retired);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind abt_shootdown abt_shootdown_sva u_shootdown_sva (.*);
+

@@ -145,10 +145,11 @@ module abt_xlink_sva #(
       a_no_command_unsynced :
       assert property (ls_ready |-> synced);
 
-      // acknowledges of our commands are taken in order, one a cycle
+      // acknowledges of our commands are taken in order, one a cycle. An
+      // acknowledge in the cycle before is not yet counted in oldest_tag.
       a_acked_in_order :
       assert property (ls_acked |-> $past(
-          s_xlink_ack_valid && synced && s_xlink_ack_tag == oldest_tag
+          s_xlink_ack_valid && synced && s_xlink_ack_tag == oldest_tag + TAG_W'(ls_acked)
       ));
 
       // once synced, every acknowledge is for the oldest command sent since
@@ -198,6 +199,45 @@ module abt_xlink_sva #(
       assert property (m_xlink_ack_valid == $past(lr_done));
       a_ack_in_order :
       assert property (m_xlink_ack_valid |-> m_xlink_ack_tag == ack_expect);
+
+      // Inbound commands reach the engine in tag order, each once. Only our
+      // SYNC_ACK or our reset starts a new sequence, because the peer sends
+      // nothing new between its SYNC and our answer.
+      logic lr_seen;
+      logic [TAG_W-1:0] lr_last_tag;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          lr_seen <= 1'b0;
+        end else begin
+          if (tx_fire && tx_type == `ABT_FLIT_SYNC_ACK) lr_seen <= 1'b0;
+          if (lr_fire) begin
+            lr_seen <= 1'b1;
+            lr_last_tag <= rx_last_tag;
+          end
+        end
+      end
+
+      a_rx_tag_order :
+      assert property (lr_fire && lr_seen |-> rx_last_tag == lr_last_tag + 1'b1);
+
+      // With the peer ready and no new command, the backlog leaves within
+      // two flits per command plus the output register.
+      logic sack_owed;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          sack_owed <= 1'b0;
+        end else if (rx_fire && synced && rx_type == `ABT_FLIT_SYNC) begin
+          sack_owed <= 1'b1;
+        end else if (tx_fire && tx_type == `ABT_FLIT_SYNC_ACK) begin
+          sack_owed <= 1'b0;
+        end
+      end
+
+      a_tx_backlog_sent :
+      assert property ((synced && !sack_owed && !ls_valid && m_xlink_ready)
+          [* 2 * `ABT_LINK_MAX_OUT + 2] |-> sent_unacked >= out_count - int'(ls_acked));
 
     end else begin : g_no_link
 

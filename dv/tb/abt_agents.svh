@@ -198,10 +198,7 @@ class abt_mem_model;
   int reads;
   int max_inflight;
   int error_next;
-  longint last_ar;
   longint ar_time[bit [55:0]];
-  bit [55:0] read_log[$];
-  bit log_reads;
   bit trace;
 
   function new(virtual abt_tb_if vif, abt_mem_image image, abt_model model);
@@ -271,8 +268,6 @@ class abt_mem_model;
       b.t_due = now + MEM_LATENCY + (extra_max == 0 ? 0 : $urandom_range(extra_max));
       inflight.push_back(b);
       reads++;
-      last_ar = now;
-      if (log_reads) read_log.push_back(vif.araddr);
       if (inflight.size() > max_inflight) max_inflight = inflight.size();
     end
     if (presenting && vif.rready) begin

@@ -26,10 +26,10 @@ class abt_env;
   bit started;
 
   int resets;
+  int seed;
   bit reg_trace;
 
   function new(virtual abt_tb_if vif, bit gstage_en, bit xlink_en, string name);
-    int seed;
     this.vif = vif;
     this.gstage_en = gstage_en;
     this.xlink_en = xlink_en;
@@ -75,6 +75,7 @@ class abt_env;
 
   // The cycle loop runs in its own initial process, so that a test's wait fork sees only its own children
   task run();
+    void'($urandom(seed + 7));
     forever begin
       @(negedge vif.clk);
       now++;
@@ -316,11 +317,6 @@ class abt_env;
     if (!(remote.phase == LINK_RUN && remote.block_run)) fail("link never synchronized");
   endtask
 
-  task wait_global_done(int count, int limit = 20000);
-    longint start = now;
-    while (model.global_local_done < count && now - start < limit) tick();
-    if (model.global_local_done < count) fail("global command never completed");
-  endtask
 
   function string busy_reason();
     for (int c = 0; c < NCORE; c++)

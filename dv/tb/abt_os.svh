@@ -126,8 +126,15 @@ class abt_os;
       VIA_FENCE: fence_for(c, core < 0 ? fence_core : core);
       VIA_GLOBAL: begin
         int target = env.model.global_pushed + 1;
+        int resets = env.resets;
+        longint start = env.now;
         env.global_cmd(c, resp);
-        if (resp == `ABT_AXI_RESP_OKAY) env.wait_global_done(target);
+        // A block reset drops the queue, and the command with it
+        while (resp == `ABT_AXI_RESP_OKAY && env.model.global_local_done < target && env.resets == resets &&
+               env.now - start < 20000)
+          env.tick();
+        if (env.model.global_local_done < target && env.resets == resets && resp == `ABT_AXI_RESP_OKAY)
+          env.fail($sformatf("global command %s never completed", cmd_str(c)));
       end
       default: begin
         longint start = env.now;

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Merge coverage data files and check line, branch and cover-point coverage of rtl/*.v."""
+import argparse
+import collections
+import os
+import re
+import subprocess
+import sys
+
+TARGET = 90.0
+COVER_INSTANCE = ".u_cover_points."
+
+# Arms of if, case and ?: statements
+BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for text in data:
+            match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
+            if match:
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+                points.append((fields, int(match.group(2))))
+    return points
+
+
+def line_set(spec):
+    lines = set()
+    for part in spec.split(","):
+        if "-" in part:
+            first, last = part.split("-")
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+            if not match:
+                sys.exit(f"{path}:{number}: expected 'file:first[-last] reason'")
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            exclusions.append((match.group(1), first, last, match.group(4)))
+    return exclusions
+
+
+def ranges(numbers):
+    spans = []
+    for number in sorted(numbers):
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def verdict(log):
+    if not os.path.exists(log):
+        return "no log"
+    with open(log, encoding="utf-8", errors="replace") as text:
+        lines = text.read().splitlines()
+    if any(line.startswith("TEST FAIL") for line in lines):
+        return "fail"
+    if any(line.startswith("TEST PASS") for line in lines):
+        return "pass"
+    return "no verdict"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--annotate")
+    parser.add_argument("data", nargs="+")
+    args = parser.parse_args()
+    problems = []
+
+    # Runs and their verdicts
+    verdicts = collections.Counter()
+    present = []
+    for path in args.data:
+        name = os.path.basename(path)[:-len(".dat")]
+        result = verdict(os.path.join(args.logs, name + ".log"))
+        verdicts[result] += 1
+        if result != "pass":
+            print(f"run {name}: {result}")
+        if os.path.exists(path):
+            present.append(path)
+        else:
+            problems.append(f"missing data file {path}")
+    print(f"runs: {len(args.data)}, " + ", ".join(f"{n} {v}" for v, n in sorted(verdicts.items())))
+    if not present:
+        sys.exit("no coverage data")
+
+    # Merge
+    subprocess.run(["verilator_coverage", "--write", args.merged] + present, check=True)
+    if args.annotate:
+        subprocess.run(["verilator_coverage", "--annotate", args.annotate, "--annotate-min", "1",
+                        args.merged], check=True, stdout=subprocess.DEVNULL)
+
+    # Counts by source point, summed over instances and builds
+    counts = collections.Counter()
+    spans = {}
+    covers = collections.Counter()
+    for fields, count in read_points(args.merged):
+        kind = fields.get("t")
+        if kind == "user":
+            where = fields.get("h", "")
+            if COVER_INSTANCE in where:
+                name = where.split(COVER_INSTANCE, 1)[1]
+                name = name.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+                covers[name] += count
+            continue
+        source = os.path.relpath(fields.get("f", ""))
+        if not re.fullmatch(r"rtl/[^/]+\.v", source) or kind not in ("line", "branch"):
+            continue
+        key = (source, int(fields["l"]), fields.get("n"), kind, fields.get("o"))
+        counts[key] += count
+        spans[key] = line_set(fields.get("S", ""))
+
+    # Exclusions
+    exclusions = read_exclusions(args.exclude)
+    used = set()
+
+    def excluded(source, numbers):
+        for index, (file, first, last, _) in enumerate(exclusions):
+            if file == source and any(first <= number <= last for number in numbers):
+                used.add(index)
+                return True
+        return False
+
+    # Lines: a line is hit when any point that spans it was hit.
+    # Branches: every arm of an if, case or ?: is one branch.
+    line_hits = collections.defaultdict(dict)
+    branch_hits = collections.defaultdict(dict)
+    for key, count in counts.items():
+        source, line, _, kind, arm = key
+        for number in spans[key]:
+            if not excluded(source, [number]):
+                line_hits[source][number] = line_hits[source].get(number, False) or count > 0
+        if arm in BRANCH_KINDS and not excluded(source, spans[key] or [line]):
+            branch_hits[source][key] = count > 0
+    for index, exclusion in enumerate(exclusions):
+        if index not in used:
+            problems.append(f"exclusion matches no point: {exclusion[0]}:{exclusion[1]}")
+
+    # Table
+    print(f"\n{'file':28} {'lines':>15} {'branches':>15}")
+    totals = [0, 0, 0, 0]
+    uncovered = {}
+    for source in sorted(set(line_hits) | set(branch_hits)):
+        lines = line_hits[source]
+        arms = branch_hits[source]
+        row = [sum(lines.values()), len(lines), sum(arms.values()), len(arms)]
+        totals = [a + b for a, b in zip(totals, row)]
+        print(f"{os.path.basename(source):28} {row[0]:5}/{row[1]:<5}{percent(row[0], row[1]):5.1f}%"
+              f" {row[2]:5}/{row[3]:<5}{percent(row[2], row[3]):5.1f}%")
+        missed = [n for n, hit in lines.items() if not hit]
+        missed += [key[1] for key, hit in arms.items() if not hit]
+        if missed:
+            uncovered[source] = missed
+    line_total = percent(totals[0], totals[1])
+    branch_total = percent(totals[2], totals[3])
+    print(f"{'total':28} {totals[0]:5}/{totals[1]:<5}{line_total:5.1f}%"
+          f" {totals[2]:5}/{totals[3]:<5}{branch_total:5.1f}%")
+
+    print("\nuncovered lines and branch arms:")
+    for source, numbers in sorted(uncovered.items(), key=lambda item: -len(set(item[1]))):
+        print(f"  {source}: {ranges(set(numbers))}")
+
+    # Cover points
+    missed_covers = sorted(name for name, count in covers.items() if count == 0)
+    print(f"\ncover points: {len(covers) - len(missed_covers)} of {len(covers)} hit")
+    for name in missed_covers:
+        print(f"  not hit: {name}")
+
+    if not covers:
+        problems.append("no cover points in the data")
+    if missed_covers:
+        problems.append(f"{len(missed_covers)} cover points not hit")
+    if line_total < TARGET:
+        problems.append(f"line coverage {line_total:.1f}% is under {TARGET:.0f}%")
+    if branch_total < TARGET:
+        problems.append(f"branch coverage {branch_total:.1f}% is under {TARGET:.0f}%")
+    for problem in problems:
+        print(f"COVERAGE FAIL: {problem}")
+    if problems:
+        sys.exit(1)
+    print("COVERAGE PASS")
+
+
+if __name__ == "__main__":
+    main()
