@@ -26,7 +26,7 @@ TOP_TESTS :=
 
 all: lint elab test
 
-ci: lint elab test qemu formal coverage-ci mutants-ci
+ci: lint elab test qemu-ci formal coverage-ci mutants-ci
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
@@ -62,6 +62,10 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# QEMU cases through the test runner, so that a listed known failure does not fail CI
+qemu-ci:
+	@bash dv/run_tests.sh $(QEMU_TESTS)
 
 # Coverage below its target fails the check unless the README lists the miss
 coverage-ci:

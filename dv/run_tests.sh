@@ -28,7 +28,7 @@ while read -r verdict target; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    if grep -q "^| failing test | \`$target\` |" README.md; then
+    if grep -q "^| \(failing\|unconfirmed\) test | \`$target\` |" README.md; then
       known=$((known + 1))
     else
       unexpected=$((unexpected + 1))

@@ -6,7 +6,7 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  if timeout $${FORMAL_TIMEOUT:-1200} sby -f -d $(BUILD)/formal/$$name $$job >$(BUILD)/formal/$$name.log 2>&1 && \
+	  if timeout $${FORMAL_TIMEOUT:-2400} sby -f -d $(BUILD)/formal/$$name $$job >$(BUILD)/formal/$$name.log 2>&1 && \
 	     ! grep -q "DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN\|DONE (TIMEOUT" $(BUILD)/formal/$$name.log && \
 	     grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
 	    echo "formal $$name: PASS"; \

@@ -1,6 +1,9 @@
 # Slow-corner setup timing of the synthesized netlist
 # Environment: ABT_NETLIST, ABT_LIBS, ABT_SDC, ABT_REPORT_DIR
 
+# The PDK libraries carry timing groups on output pins, which are harmless
+suppress_msg 1212
+
 foreach lib $::env(ABT_LIBS) {
   read_liberty $lib
 }
@@ -76,7 +79,7 @@ proc say {text} {
   puts $::summary $text
 }
 
-say "Clock period      [get_property [get_clocks core_clock] period] ps"
+say [format "Clock period      %.0f ps" [get_property [get_clocks core_clock] period]]
 say "Cells             $leaf"
 say "Flops             [llength $flops]"
 say "Macros            [llength $macros]"

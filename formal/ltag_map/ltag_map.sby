@@ -1,7 +1,7 @@
 # Tag life cycle of abt_ltag_map. The proofs run at four tags with two ports
 # and at eight tags with four ports; the full size is checked to a bound.
 [tasks]
-prove
+prove : default
 prove8
 bmc
 
@@ -23,8 +23,8 @@ bmc: read -formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v ltag_map_formal
 prep -top ltag_map_formal
 
 [files]
-../../rtl/abt_defs.vh
-../../rtl/abt_rr_arbiter.v
-../../rtl/abt_ltag_lru.v
-../../rtl/abt_ltag_map.v
-ltag_map_formal.sv
+abt_defs.vh rtl/abt_defs.vh
+abt_rr_arbiter.v rtl/abt_rr_arbiter.v
+abt_ltag_lru.v rtl/abt_ltag_lru.v
+abt_ltag_map.v rtl/abt_ltag_map.v
+ltag_map_formal.sv formal/ltag_map/ltag_map_formal.sv

@@ -1,9 +1,10 @@
 # Two abt_xlink instances back to back at full size, unbounded. The default
 # task resets side 1 at any time and side 0 only at the start, which covers
 # a restart of the sender and of the receiver because the sides are alike.
-# The progress task adds the acknowledge and restart bounds, and the both
-# task lets both sides reset at any time. The reset task checks that no
-# valid output is high in a reset cycle, and fails on the current RTL.
+# The both task lets both sides reset at any time and takes about twice as
+# long. The progress task adds the acknowledge and restart bounds, and its
+# proof has not converged yet. The reset task checks that no valid output is
+# high in a reset cycle, which the current RTL does not meet.
 [tasks]
 safety : default
 progress

@@ -51,11 +51,31 @@ The register header for software is `sw/include/abt_regs.h`. The specification i
 
 ## Measured results
 
+Figures from the top-level testbench against the memory model with 150-cycle latency, default build, with all eight cores issuing lookups. Each names the make target that measured it.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Hit latency, every hit (1,915 measured under walk and shootdown load) | exactly 3 cycles | 3 cycles | `make tb-hit_latency` |
+| Warm nested miss, accept to response | 166 cycles | 162 cycles | `make tb-warm_nested_miss` |
+| Reads of a cold two-stage walk | 24 | 24 | `make tb-cold_nested_reads` |
+| Local fence acknowledge, worst, full load | 40 cycles | 10 cycles | `make tb-shootdown_bound_full_load` |
+| Global command local completion, worst, full load | 40 cycles | 12 cycles | `make tb-shootdown_bound_full_load` |
+| Remote command acknowledge, worst, full load | 40 cycles | 9 cycles | `make tb-shootdown_bound_full_load` |
+| Flush-all acknowledge, worst | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
+| Walk contexts busy at once, reads in flight | 16 | 16 | `make tb-shootdown_bound_full_load` |
+| Mutants of the slice and walker rows killed | all | 8 of 8 (before four walk-cache rows left the table) | `make mutants-ci` |
+
+The full-size synthesis and 400 MHz timing (`make synth`) did not finish in this round, so no cell count, macro count or slack is reported here. An earlier synthesis of one slice alone with its fakeram macros showed about 57,000 cells and +1.08 ns worst setup slack at the slow corner, before placement. Coverage (`make coverage`) did not finish in this round either.
 
 ## Known issues
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| failing test | `qemu-order` | The block answers a guest-page fault on the final address without the VS leaf permissions, so the L1 cannot order its own VS-stage checks before the G-stage fault as the privileged specification requires. |
+| failing test | `qemu-order` | The RTL now returns the VS leaf permissions with a final-address guest-page fault, so the L1 can order its VS-stage checks first, but the reference model does not yet predict those permissions, so the cross-check still differs on this case. |
+| unconfirmed test | `tb-reset_first_cycle_access_nolink` | Its last run failed on the old expectation that a fence is handshaken in the first cycle after reset. The specification now says a fence is handshaken when the engine starts it, two cycles later. The test was not rerun on the landed testbench. |
+| missed target | `coverage` | Line, branch and cover-point coverage against the 90% target was not measured to completion before landing. |
+| missed target | `synth` | Full-size synthesis and the 400 MHz timing report did not finish. A flat run spent over 40 minutes in ABC and a hierarchical run stopped with an ABC failure on the slice array module. |
+| open item | mutant table | Four rows left the table when their lines changed (one in abt_top, three in the walk caches), so it holds 26 rows. A new draw to bring it back to 30, and runs of the rows outside the slice and walker, are still to be done. |
+| open item | formal | The link progress bound (`xlink progress` task) did not converge in 40 minutes, and the cap of six walks per core is proved only at reduced sizes (cap 1 and 2). `make formal` runs the default task of each job. |
+| open item | scrubber speed | The slice reports a scrub read two cycles after its grant, so a sweep takes 3 cycles a set when idle and 4 when urgent (384 to 512 cycles) instead of about 256. |
+| open item | guest fault address | `gpa` carries GPA bits 49:0 only; faults caused by bits above 49 need the L1 to supply those bits. |
