@@ -63,7 +63,7 @@ Figures from the top-level testbench against the memory model with 150-cycle lat
 | Remote command acknowledge, worst, full load | 40 cycles | 9 cycles | `make tb-shootdown_bound_full_load` |
 | Flush-all acknowledge, worst | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
 | Walk contexts busy at once, reads in flight | 16 | 16 | `make tb-shootdown_bound_full_load` |
-| Mutants of the slice and walker rows killed | all | 8 of 8 (before four walk-cache rows left the table) | `make mutants-ci` |
+| Mutants of the slice and walker rows killed | all | 8 of 8 (three of those rows later left the table when their lines changed) | `make mutants-ci` |
 
 The full-size synthesis and 400 MHz timing (`make synth`) did not finish in this round, so no cell count, macro count or slack is reported here. An earlier synthesis of one slice alone with its fakeram macros showed about 57,000 cells and +1.08 ns worst setup slack at the slow corner, before placement. Coverage (`make coverage`) did not finish in this round either.
 
