@@ -199,6 +199,7 @@ class abt_mem_model;
   int max_inflight;
   int error_next;
   longint ar_time[bit [55:0]];
+  int ar_count[bit [55:0]];
   bit trace;
 
   function new(virtual abt_tb_if vif, abt_mem_image image, abt_model model);
@@ -263,6 +264,7 @@ class abt_mem_model;
       if (b.transient && error_next > 0) error_next--;
       b.resp = (word[64] || b.transient) ? 2'($urandom_range(3, 1)) : `ABT_AXI_RESP_OKAY;
       ar_time[vif.araddr] = now;
+      ar_count[vif.araddr]++;
       b.t_ar = now;
       if (trace) $display("[%0d] AR %h id %0d", now, vif.araddr, vif.arid);
       b.t_due = now + MEM_LATENCY + (extra_max == 0 ? 0 : $urandom_range(extra_max));

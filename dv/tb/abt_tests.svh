@@ -894,6 +894,69 @@ class abt_tests;
     env.drain();
   endtask
 
+  // Lookups to one slice and different sets in every cycle, from every core
+  static task automatic same_slice_back_to_back(abt_env env);
+    abt_space s = env.gen.host_space(16'd251);
+    abt_item items[$];
+    for (int set = 0; set < 64; set++)
+      void'(env.gen.vs_map(s, 64'h0000_0042_0000_5000 + (64'(set) << 15), 0, env.gen.alloc_data(4096),
+                           PTE_V | PTE_R | PTE_A));
+    for (int c = 0; c < NCORE; c++) begin
+      env.use_space(c, s);
+      env.cores[c].gap_pct = 0;
+    end
+    look_all(env, 0, s);
+    for (int round = 0; round < 4; round++)
+      for (int c = 0; c < NCORE; c++)
+        foreach (s.pages[i]) begin
+          abt_item it = abt_item::lookup(s.pages[(i + 8 * c) % s.pages.size()].va + 12'(8 * c), 1'b0);
+          items.push_back(it);
+          env.put(c, it);
+        end
+    foreach (items[i]) env.wait_item(items[i]);
+    env.expect_true(env.model.hits > 1500, $sformatf("only %0d hits on one slice", env.model.hits));
+    env.drain();
+  endtask
+
+  // Lookups from other cores accepted in each cycle around a walk's fill and last answer: they attach
+  // or hit, and no second walk starts
+  static task automatic lookup_in_fill_cycle(abt_env env);
+    abt_space s = env.gen.host_space(16'd252);
+    for (int k = 0; k < 24; k++)
+      void'(env.gen.vs_map(s, 64'h0000_0043_0000_0000 + (64'(k) << 21), 0, env.gen.alloc_data(4096),
+                           PTE_V | PTE_R | PTE_A));
+    for (int c = 0; c < NCORE; c++) begin
+      env.use_space(c, s);
+      env.cores[c].gap_pct = 0;
+    end
+    for (int k = 0; k < 24; k++) begin
+      abt_page_t p = s.pages[k];
+      abt_item first = abt_item::lookup(p.va, 1'b0);
+      abt_item late[$];
+      abt_outcome_t want = predict(env, 0, s, p.va);
+      int reads = env.mem.reads;
+      longint beat;
+      longint start = env.now;
+      env.mem.ar_time.delete(p.leaf_pa);
+      env.mem.ar_count.delete(p.leaf_pa);
+      env.put(0, first);
+      while (!env.mem.ar_time.exists(p.leaf_pa) && env.now - start < 5000) env.tick();
+      beat = env.mem.ar_time[p.leaf_pa] + MEM_LATENCY;
+      for (int c = 1; c < NCORE; c++) begin
+        abt_item it = abt_item::lookup(p.va + 12'(16 * c), 1'b0);
+        late.push_back(it);
+        env.at(beat + (k % 3) + c - 2);
+        env.put(c, it);
+      end
+      env.wait_item(first);
+      foreach (late[i]) env.wait_item(late[i]);
+      env.expect_true(env.mem.ar_count[p.leaf_pa] == 1 && env.mem.reads - reads <= want.reads,
+                      $sformatf("page %0d: leaf read %0d times, %0d reads in all", k, env.mem.ar_count[p.leaf_pa],
+                                env.mem.reads - reads));
+    end
+    env.drain();
+  endtask
+
   // Every row of the modes table, answered by the port
   static task automatic bare_combinations(abt_env env);
     abt_guest g = env.gen.new_guest(14'd181);
@@ -1367,6 +1430,8 @@ class abt_tests;
       "gpa_bits_49_48": gpa_bits_49_48(env);
       "fence_storm_restart_limit": fence_storm_restart_limit(env);
       "coalesce_same_page": coalesce_same_page(env);
+      "same_slice_back_to_back": same_slice_back_to_back(env);
+      "lookup_in_fill_cycle": lookup_in_fill_cycle(env);
       "bare_combinations", "bare_combinations_nog": bare_combinations(env);
       "page_sizes": page_sizes(env);
       "reserved_encodings": reserved_encodings(env);

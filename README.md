@@ -72,7 +72,6 @@ The full-size synthesis and 400 MHz timing (`make synth`) did not finish in this
 | Kind | Item | Reason |
 | --- | --- | --- |
 | failing test | `qemu-order` | The RTL now returns the VS leaf permissions with a final-address guest-page fault, so the L1 can order its VS-stage checks first, but the reference model does not yet predict those permissions, so the cross-check still differs on this case. |
-| unconfirmed test | `tb-reset_first_cycle_access_nolink` | Its last run failed on the old expectation that a fence is handshaken in the first cycle after reset. The specification now says a fence is handshaken when the engine starts it, two cycles later. The test was not rerun on the landed testbench. |
 | missed target | `coverage` | Line, branch and cover-point coverage against the 90% target was not measured to completion before landing. |
 | missed target | `synth` | Full-size synthesis and the 400 MHz timing report did not finish. A flat run spent over 40 minutes in ABC and a hierarchical run stopped with an ABC failure on the slice array module. |
 | open item | mutant table | Four rows left the table when their lines changed (one in abt_top, three in the walk caches), so it holds 26 rows. A new draw to bring it back to 30, and runs of the rows outside the slice and walker, are still to be done. |
