@@ -193,7 +193,7 @@ All response outputs are registered and valid only in the cycle that
      - out
      - Guest-page fault on an implicit VS-stage PTE access
    * - ``m_core_rsp_gpa``
-     - 8 x 50
+     - 8 x 56
      - out
      - Faulting guest physical address of a guest-page fault
 
@@ -602,9 +602,9 @@ TLB and walked on a miss. In the table, "sign" means VA[63:47] are all equal.
    * - 1
      - Bare
      - Sv48x4
-     - VA[63:50] not zero gives a local GUEST fault with ``gpa`` = VA[49:0]
-       and ``implicit`` = 0. Otherwise a G-stage walk of GPA = VA[49:0],
-       with ``vsperm`` 0x6F.
+     - VA[63:50] not zero gives a local GUEST fault with ``gpa`` =
+       {VA[55:12], 12'h000} and ``implicit`` = 0. Otherwise a G-stage walk
+       of GPA = VA[49:0], with ``vsperm`` 0x6F.
    * - 1
      - Sv48
      - Bare
@@ -705,22 +705,25 @@ fault, at any stage.
 A GUEST fault reports ``gpa`` and ``implicit``:
 
 - A fault while translating the address of a VS-stage PTE, or the address of
-  the root table, has ``implicit`` = 1 and ``gpa`` = bits 49:0 of that PTE's
-  guest physical byte address.
+  the root table, has ``implicit`` = 1 and ``gpa`` = that PTE's guest
+  physical byte address.
 - A fault while translating the final GPA has ``implicit`` = 0 and ``gpa`` =
-  the guest page address, {guest PPN, 12'h000}. A walk answers every miss
-  merged onto it, so it does not know each request's page offset. The L1
-  forms htval from ``gpa`` and its own VA[11:0].
+  the guest page address, {guest PPN, 12'h000}, with all 44 bits of the guest
+  PPN. A walk answers every miss merged onto it, so it does not know each
+  request's page offset. The L1 forms htval from ``gpa`` and its own
+  VA[11:0].
 - A fault while translating the final GPA also returns ``vsperm`` of the
   VS-stage leaf (0x6F for a Bare VS stage). The privileged specification
   checks the VS-stage leaf (R, U, SUM, MXR and A) before the G-stage
   translation of the final GPA, and these checks belong to the L1, so the L1
   must apply them first and report a page fault instead of the guest-page
   fault when one of them fails.
-- ``gpa`` holds GPA bits 49:0. When the fault is caused by GPA bits above 49
-  (vsatp Bare with a lookup address above 2^50, or a VS leaf whose PPN goes
-  past bit 49), the L1 takes the missing bits from its own VA or treats
-  htval as implementation-defined for that case.
+- ``gpa`` is 56 bits wide, which holds every GPA that vsatp or a VS-stage PTE
+  can name, so a fault caused by GPA bits 55:50 reports the exact address.
+  For example, a VS leaf with PPN 0x400_0000_0000 faults with ``gpa`` =
+  0x40_0000_0000_0000. With vsatp Bare the GPA is the lookup address and can
+  be wider than 56 bits, so the L1 takes VA[63:56] and VA[11:0] from its own
+  VA.
 
 Faults are never cached. A later lookup of the same page walks again.
 
@@ -1173,7 +1176,7 @@ writes.
      - ``FAULT_GPA_HI``
      - RO
      - 0
-     - [17:0] ``gpa`` bits 49:32
+     - [23:0] ``gpa`` bits 55:32
 
 The ``CAP`` reset value is that of the default build. With a parameter at 0,
 its bit reads 0 (0x2010_0700 with both at 0). ``TAG_STATUS`` reads zero in the

@@ -33,6 +33,7 @@ while read -r verdict target; do
     else
       unexpected=$((unexpected + 1))
       echo "unexpected failure: $target (log: $build/logs/$target.log)"
+      tail -n 15 "$build/logs/$target.log" | sed 's/^/  | /'
     fi
   fi
 done <<<"$results"

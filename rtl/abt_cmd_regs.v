@@ -512,7 +512,7 @@ module abt_cmd_regs #(
         CORE_FAULT_VA_LO: read_data = {rd_vpn[19:0], 12'd0};
         CORE_FAULT_VA_HI: read_data = {14'd0, rd_vpn[VPN_W-1:20]};
         CORE_FAULT_GPA_LO: read_data = rd_gpa[31:0];
-        CORE_FAULT_GPA_HI: read_data = {14'd0, rd_gpa[GPA_W-1:32]};
+        CORE_FAULT_GPA_HI: read_data = {{(64 - GPA_W) {1'b0}}, rd_gpa[GPA_W-1:32]};
         default: read_ok = 1'b0;
       endcase
     end else begin

@@ -87,7 +87,7 @@ module abt_core_port #(
   localparam CMD_W = `ABT_CMD_W;
   localparam KEY_W = `ABT_KEY_W;
 
-  // Request address bits kept per stage (enough for PA, GPA and VPN)
+  // Request page address kept per stage (enough for PA, GPA and VPN)
   localparam ADDR_W = `ABT_PA_W;
 
   localparam [`ABT_OP_W-1:0] OP_RESERVED = 2'd3;
@@ -175,7 +175,7 @@ module abt_core_port #(
   assign s_req_ready = lookup_take || local_take || ctxw_take || fence_take || other_take;
 
   assign lk_valid = lookup_send;
-  assign lk_vpn = s_req_addr[`ABT_GPA_W-1:12];
+  assign lk_vpn = s_req_addr[VPN_W+11:12];
   assign lk_ltag = tag;
   assign lk_id = s_req_id;
 
@@ -311,7 +311,7 @@ module abt_core_port #(
         cmd[`ABT_CMD_ADDR_EN] = s_req_rs1_en;
         cmd[`ABT_CMD_ASID_EN] = s_req_rs2_en;
         cmd[`ABT_CMD_ASID_R]  = s_req_rs2_en ? s_req_rs2 : {`ABT_ASID_W{1'b0}};
-        cmd[`ABT_CMD_VPN_R]   = s_req_rs1_en ? s_req_addr[`ABT_GPA_W-1:12] : {VPN_W{1'b0}};
+        cmd[`ABT_CMD_VPN_R]   = s_req_rs1_en ? s_req_addr[VPN_W+11:12] : {VPN_W{1'b0}};
       end
       `ABT_FENCE_HFENCE_VVMA: begin
         cmd[`ABT_CMD_STAGE_R] = `ABT_STAGE_VS;
@@ -320,7 +320,7 @@ module abt_core_port #(
         cmd[`ABT_CMD_VMID_EN] = 1'b1;
         cmd[`ABT_CMD_ASID_R]  = s_req_rs2_en ? s_req_rs2 : {`ABT_ASID_W{1'b0}};
         cmd[`ABT_CMD_VMID_R]  = hgatp_reg[`ABT_ATP_VMID_R];
-        cmd[`ABT_CMD_VPN_R]   = s_req_rs1_en ? s_req_addr[`ABT_GPA_W-1:12] : {VPN_W{1'b0}};
+        cmd[`ABT_CMD_VPN_R]   = s_req_rs1_en ? s_req_addr[VPN_W+11:12] : {VPN_W{1'b0}};
       end
       `ABT_FENCE_HFENCE_GVMA: begin
         // rs1 holds the guest physical address shifted right by two
@@ -328,7 +328,7 @@ module abt_core_port #(
         cmd[`ABT_CMD_ADDR_EN] = s_req_rs1_en;
         cmd[`ABT_CMD_VMID_EN] = s_req_rs2_en;
         cmd[`ABT_CMD_VMID_R]  = s_req_rs2_en ? s_req_rs2[`ABT_VMID_W-1:0] : {`ABT_VMID_W{1'b0}};
-        cmd[`ABT_CMD_VPN_R]   = s_req_rs1_en ? s_req_addr[`ABT_GPA_W-3:10] : {VPN_W{1'b0}};
+        cmd[`ABT_CMD_VPN_R]   = s_req_rs1_en ? s_req_addr[VPN_W+9:10] : {VPN_W{1'b0}};
       end
       default: begin
         // Reserved fence kind: flush everything, which is always safe.
@@ -345,12 +345,12 @@ module abt_core_port #(
   reg [ID_W-1:0] s1_id_reg;
   reg s1_virt_reg;
   reg [FAULT_W-1:0] s1_fault_reg;
-  reg [ADDR_W-1:0] s1_addr_reg;
+  reg [ADDR_W-1:12] s1_addr_reg;
   reg s2_slice_reg;
   reg [ID_W-1:0] s2_id_reg;
   reg s2_virt_reg;
   reg [FAULT_W-1:0] s2_fault_reg;
-  reg [ADDR_W-1:0] s2_addr_reg;
+  reg [ADDR_W-1:12] s2_addr_reg;
 
   // lookup record, cycles 1 and 2
   always @(posedge clk) begin
@@ -368,7 +368,7 @@ module abt_core_port #(
     s1_id_reg <= s_req_id;
     s1_virt_reg <= s_req_virt;
     s1_fault_reg <= local_fault;
-    s1_addr_reg <= s_req_addr[ADDR_W-1:0];
+    s1_addr_reg <= s_req_addr[ADDR_W-1:12];
     s2_slice_reg <= s1_slice_reg;
     s2_id_reg <= s1_id_reg;
     s2_virt_reg <= s1_virt_reg;
@@ -398,13 +398,13 @@ module abt_core_port #(
       local_xlate[`ABT_XL_VSPERM_R] = BARE_VSPERM;
       if (s2_virt_reg) begin
         local_xlate[`ABT_XL_GPERM_R] = BARE_GPERM;
-        local_xlate[`ABT_XL_GPPN_R]  = s2_addr_reg[GPA_W-1:12];
+        local_xlate[`ABT_XL_GPPN_R]  = s2_addr_reg[VPN_W+11:12];
       end
     end
-    // A local guest fault only comes from a Bare VS stage
+    // Only a Bare VS stage gives a local guest fault, with the page address as a walk
     if (s2_fault_reg == `ABT_FAULT_GUEST) begin
       local_xlate[`ABT_XL_VSPERM_R] = BARE_VSPERM;
-      local_gpa = s2_addr_reg[GPA_W-1:0];
+      local_gpa = {s2_addr_reg[GPA_W-1:12], 12'd0};
     end
   end
 
@@ -436,7 +436,7 @@ module abt_core_port #(
       rsp_fault_reg <= `ABT_FAULT_NONE;
       rsp_implicit_reg <= 1'b0;
       rsp_gpa_reg <= {GPA_W{1'b0}};
-      rsp_vpn_reg <= s2_addr_reg[GPA_W-1:12];
+      rsp_vpn_reg <= s2_addr_reg[VPN_W+11:12];
     end else if (s2_local) begin
       rsp_id_reg <= s2_id_reg;
       rsp_kind_reg <= s2_fault_reg == `ABT_FAULT_NONE ? `ABT_RSP_XLATE : `ABT_RSP_FAULT;
@@ -445,7 +445,7 @@ module abt_core_port #(
       rsp_fault_reg <= s2_fault_reg;
       rsp_implicit_reg <= 1'b0;
       rsp_gpa_reg <= local_gpa;
-      rsp_vpn_reg <= s2_addr_reg[GPA_W-1:12];
+      rsp_vpn_reg <= s2_addr_reg[VPN_W+11:12];
     end else if (fence_rsp) begin
       rsp_id_reg <= fence_id_reg;
       rsp_kind_reg <= `ABT_RSP_FENCE;

@@ -22,7 +22,7 @@
 
 // Address widths
 `define ABT_VA_W 64
-`define ABT_GPA_W 50
+`define ABT_GPA_W 56
 `define ABT_PA_W 56
 `define ABT_VPN_W 38
 `define ABT_PPN_W 44

@@ -139,6 +139,7 @@ module abt_walker_step #(
   wire [`ABT_PPN_W-1:0] vs_leaf_page;
   wire [`ABT_PPN_W-1:0] g_leaf_page;
   wire [`ABT_PPN_W-1:0] gc_key;
+  wire [`ABT_PPN_W-1:0] g_page;
   wire [`ABT_PA_W-1:0] g_root_addr;
 
   wire gpa_too_wide;
@@ -177,6 +178,7 @@ module abt_walker_step #(
   // stage is Bare), next table from a pointer PTE, final GPA from a leaf
   assign gc_key = op_start ? (smode ? sppn : {6'd0, vpn}) : (pte_leaf ? vs_leaf_page : pte_ppn);
   assign gc_gpn = gc_key[`ABT_GPPN_W-1:0];
+  assign g_page = {{(`ABT_PPN_W - `ABT_GPPN_W) {1'b0}}, g_gpn};
   assign gpa_too_wide = gc_key[43:38] != GPA_HIGH_ZERO;
 
   // The Sv48x4 root is 16 KiB, indexed by GPA[49:39], and hgatp.PPN[1:0] reads
@@ -283,7 +285,7 @@ module abt_walker_step #(
         done = 1'b1;
         fault = `ABT_FAULT_GUEST;
         implicit = ~g_final;
-        gpa = g_final ? {g_gpn, 12'd0} : {g_gpn, vs_index(vpn[35:0], vs_level), 3'b000};
+        gpa = g_final ? {g_page, 12'd0} : {g_page, vs_index(vpn[35:0], vs_level), 3'b000};
         xlate[`ABT_XL_VSPERM_R] = g_final ? vs_perm : {`ABT_VSPERM_W{1'b0}};
       end else if (!pte_leaf) begin
         read = 1'b1;
@@ -317,7 +319,7 @@ module abt_walker_step #(
         done = 1'b1;
         fault = `ABT_FAULT_GUEST;
         implicit = 1'b1;
-        gpa = {gc_gpn, vs_index(vpn[35:0], table_level), 3'b000};
+        gpa = {gc_key, vs_index(vpn[35:0], table_level), 3'b000};
       end else if (gc_hit) begin
         read = 1'b1;
         read_addr = {gc_ppn, vs_index(vpn[35:0], table_level), 3'b000};
@@ -340,9 +342,9 @@ module abt_walker_step #(
       if (gpa_too_wide || (gc_hit && !gc_perm[GPERM_U])) begin
         // The L1 checks the VS leaf before it reports a guest fault on the
         // final address, so the leaf's permissions travel with the fault.
-        done  = 1'b1;
+        done = 1'b1;
         fault = `ABT_FAULT_GUEST;
-        gpa   = {gc_gpn, 12'd0};
+        gpa = {gc_key, 12'd0};
         xlate[`ABT_XL_VSPERM_R] = next_vs_perm;
       end else if (gc_hit) begin
         done = 1'b1;

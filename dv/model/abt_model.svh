@@ -40,7 +40,7 @@ class abt_model;
   bit fault_valid[NCORE];
   longint unsigned fault_count[NCORE];
   bit [63:0] fault_va[NCORE];
-  bit [49:0] fault_gpa[NCORE];
+  bit [55:0] fault_gpa[NCORE];
   bit irq_fault;
   bit irq_axi_error;
   bit [55:0] axi_err_addr;

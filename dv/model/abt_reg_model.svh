@@ -194,7 +194,7 @@ class abt_reg_model;
         6'h20: value = {model.fault_va[core][31:12], 12'd0};
         6'h24: value = {14'd0, model.fault_va[core][49:32]};
         6'h28: value = model.fault_gpa[core][31:0];
-        6'h2c: value = {14'd0, model.fault_gpa[core][49:32]};
+        6'h2c: value = {8'd0, model.fault_gpa[core][55:32]};
         default: care = 0;
       endcase
       return 1;

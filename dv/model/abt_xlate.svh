@@ -130,14 +130,13 @@ class abt_xlate;
     return abt_ptgen::level_size(level, napot);
   endfunction
 
-  static function abt_outcome_t fault(bit [1:0] kind, bit implicit = 0, bit [49:0] gpa = 0, bit gpa_known = 0);
+  static function abt_outcome_t fault(bit [1:0] kind, bit implicit = 0, bit [55:0] gpa = 0);
     abt_outcome_t o;
     o = '{default: 0};
     o.kind = `ABT_RSP_FAULT;
     o.fault = kind;
     o.implicit = implicit;
     o.gpa = gpa;
-    o.gpa_known = gpa_known;
     return o;
   endfunction
 
@@ -160,21 +159,21 @@ class abt_xlate;
     return (pte[53:10] & ~mask) | (page & mask);
   endfunction
 
-  // G-stage walk of one guest physical address
-  function bit g_walk(bit [49:0] gpa, bit implicit, output bit [43:0] hppn, output bit [2:0] size,
+  // G-stage walk of one guest physical address below 2^50
+  function bit g_walk(bit [55:0] gpa, bit implicit, output bit [43:0] hppn, output bit [2:0] size,
                       output bit [5:0] gperm, output abt_outcome_t o);
     bit [43:0] table_ppn = atp_ppn(lookup.ctx.hgatp);
     for (int level = 3; level >= 0; level--) begin
-      int index = abt_ptgen::g_index(gpa, level);
+      int index = abt_ptgen::g_index(gpa[49:0], level);
       bit [55:0] pa = {table_ppn, 12'h000} + 8 * index;
-      bit [64:0] word = read_pte(pa, `ABT_STAGE_G, level, gpa);
+      bit [64:0] word = read_pte(pa, `ABT_STAGE_G, level, gpa[49:0]);
       bit [63:0] pte = word[63:0];
       if (word[64]) begin
         o = fault(`ABT_FAULT_ACCESS);
         return 0;
       end
       if (bad_common(pte, level) || (!is_pointer(pte) && (!pte[4] || (implicit && (!pte[1] || !pte[6]))))) begin
-        o = fault(`ABT_FAULT_GUEST, implicit, gpa, 1'b1);
+        o = fault(`ABT_FAULT_GUEST, implicit, gpa);
         return 0;
       end
       if (is_pointer(pte)) begin
@@ -189,7 +188,8 @@ class abt_xlate;
     return 0;
   endfunction
 
-  // A guest-page fault on the final GPA reports the guest page address and the VS-stage leaf permissions
+  // A guest-page fault on the final GPA reports the guest page address and the VS-stage leaf permissions.
+  // The walk serves every miss merged onto it, so the page offset is left to the L1.
   static function abt_outcome_t final_fault(abt_outcome_t o, bit [6:0] vsperm);
     if (o.fault != `ABT_FAULT_GUEST) return o;
     o.gpa[11:0] = 0;
@@ -212,7 +212,7 @@ class abt_xlate;
       bit [43:0] hppn;
       bit [2:0] size;
       bit [5:0] gperm;
-      if (!g_walk(va[49:0], 1'b0, hppn, size, gperm, o)) return final_fault(o, BARE_VSPERM);
+      if (!g_walk({6'd0, va[49:0]}, 1'b0, hppn, size, gperm, o)) return final_fault(o, BARE_VSPERM);
       o.kind = `ABT_RSP_XLATE;
       o.ppn = hppn;
       o.size = size;
@@ -233,8 +233,8 @@ class abt_xlate;
         bit [43:0] hppn;
         bit [2:0] size;
         bit [5:0] gperm;
-        if (pte_addr[55:50] != 0) return fault(`ABT_FAULT_GUEST, 1'b1, pte_addr[49:0], 1'b1);
-        if (!g_walk(pte_addr[49:0], 1'b1, hppn, size, gperm, o)) return o;
+        if (pte_addr[55:50] != 0) return fault(`ABT_FAULT_GUEST, 1'b1, pte_addr);
+        if (!g_walk(pte_addr, 1'b1, hppn, size, gperm, o)) return o;
         pa = {hppn, pte_addr[11:0]};
       end
       word = read_pte(pa, stage, level, va[49:0]);
@@ -266,8 +266,8 @@ class abt_xlate;
           bit [2:0] size;
           bit [5:0] gperm;
           abt_outcome_t g_fault;
-          if (gpa[55:50] != 0) return final_fault(fault(`ABT_FAULT_GUEST, 1'b0, gpa[49:0], 1'b1), pte[7:1]);
-          if (!g_walk(gpa[49:0], 1'b0, hppn, size, gperm, g_fault)) return final_fault(g_fault, pte[7:1]);
+          if (gpa[55:50] != 0) return final_fault(fault(`ABT_FAULT_GUEST, 1'b0, gpa), pte[7:1]);
+          if (!g_walk(gpa, 1'b0, hppn, size, gperm, g_fault)) return final_fault(g_fault, pte[7:1]);
           o.ppn = hppn;
           o.size = size < vs_size ? size : vs_size;
           o.gperm = gperm;
@@ -320,8 +320,9 @@ class abt_xlate;
       end
       return 1;
     end
+    // GPA = VA here, and the L1 supplies VA[63:56] of the reported address itself
     if (va[63:50] != 0) begin
-      o = fault(`ABT_FAULT_GUEST, 1'b0, va[49:0], 1'b1);
+      o = fault(`ABT_FAULT_GUEST, 1'b0, {va[55:12], 12'h000});
       o.vsperm = BARE_VSPERM;
       return 1;
     end
@@ -358,7 +359,7 @@ class abt_xlate;
       if (r.fault != o.fault) return 0;
       if (o.fault == `ABT_FAULT_GUEST) begin
         if (r.implicit != o.implicit) return 0;
-        if (o.gpa_known && r.gpa != o.gpa) return 0;
+        if (r.gpa != o.gpa) return 0;
         if (!o.implicit && r.vsperm != o.vsperm) return 0;
       end
       return 1;

@@ -29,7 +29,6 @@ package abt_xcheck_pkg;
     bit [63:0] cause;
     bit [63:0] tval;
     bit [63:0] tval2;
-    bit tval2_known;
     bit implicit;
     string mode;
   } abt_load_t;
@@ -52,10 +51,9 @@ package abt_xcheck_pkg;
   endfunction
 
   function automatic string load_str(abt_load_t l);
-    string address = l.tval2_known ? $sformatf("%h", l.tval2) : "beyond 50 bits";
     if (!l.trap) return $sformatf("value %h in %s", l.value, l.mode);
     if (l.cause != CAUSE_LOAD_GUEST) return $sformatf("cause %0d tval %h in %s", l.cause, l.tval, l.mode);
-    return $sformatf("cause %0d tval %h tval2 %s implicit %0d in %s", l.cause, l.tval, address, l.implicit, l.mode);
+    return $sformatf("cause %0d tval %h tval2 %h implicit %0d in %s", l.cause, l.tval, l.tval2, l.implicit, l.mode);
   endfunction
 
   function automatic bit vs_leaf_denies(bit [6:0] vsperm, bit user);
@@ -73,7 +71,6 @@ package abt_xcheck_pkg;
     l = '{default: 0};
     l.mode = mode_name(a.mode);
     l.tval = a.va;
-    l.tval2_known = 1;
 
     // A final-address guest-page fault that carries the VS leaf's bits is
     // checked against them first, because the VS leaf checks come first.
@@ -90,13 +87,14 @@ package abt_xcheck_pkg;
         `ABT_FAULT_PAGE: l.cause = CAUSE_LOAD_PAGE;
         `ABT_FAULT_GUEST: begin
           l.cause = CAUSE_LOAD_GUEST;
-          l.tval2 = {14'd0, o.gpa} >> 2;
-          l.tval2_known = o.gpa_known;
           l.implicit = o.implicit;
 
-          // The response holds 50 bits of GPA. With vsatp Bare the GPA is the
-          // address itself, so the L1 reports the whole of it.
-          if (first_bare) l.tval2 = a.va >> 2;
+          // A final-address fault gives only the guest page, so the L1 adds
+          // its own page offset. With vsatp Bare the GPA is the VA, and the
+          // L1 also supplies VA[63:56], which the response does not carry.
+          if (o.implicit) l.tval2 = {8'd0, o.gpa} >> 2;
+          else if (first_bare) l.tval2 = {a.va[63:56], o.gpa[55:12], a.va[11:0]} >> 2;
+          else l.tval2 = {8'd0, o.gpa[55:12], a.va[11:0]} >> 2;
         end
         default: l.cause = CAUSE_LOAD_ACCESS;
       endcase
@@ -127,10 +125,6 @@ package abt_xcheck_pkg;
     if (!want.trap) return want.value == seen.value;
     if (want.cause != seen.cause || want.tval != seen.tval) return 0;
     if (want.cause != CAUSE_LOAD_GUEST) return 1;
-    if (want.implicit != seen.implicit) return 0;
-
-    // An address beyond 50 bits is only known to be beyond them
-    if (!want.tval2_known) return seen.tval2[63:48] != 0;
-    return want.tval2 == seen.tval2;
+    return want.implicit == seen.implicit && want.tval2 == seen.tval2;
   endfunction
 endpackage

@@ -119,7 +119,6 @@ module abt_xcheck_tb;
       end
       if (key != "R") continue;
       seen = '{default: 0};
-      seen.tval2_known = 1;
       void'($sscanf(line, "R %h %s", number, word));
       if (number != 64'(index) || index >= accesses.size()) finish({"unexpected report ", line});
       if (word == "OK") begin

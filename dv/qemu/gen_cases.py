@@ -316,6 +316,9 @@ def nested():
     c.access("VS", va + 0x1_3000, "G-stage non-leaf with U")
     c.access("VS", va + 0x1_9000, "G-stage NAPOT bit on a 2 MiB leaf")
     c.access("VS", va + 0x1_A000, "G-stage non-leaf with A")
+    vs.map(va + 0x1_B000, 0, leaf(0xA4_0000_2001_B000))
+    c.access("VS", va + 0xA5F8, "G-stage invalid on the final address, page offset")
+    c.access("VS", va + 0x1_B0A8, "guest physical address bits 55, 53 and 50, page offset")
 
     # G-stage faults on the implicit VS-stage PTE reads
     vs.map(va + 0x80_0000, 1, pointer(0x3000_0000))
@@ -334,6 +337,8 @@ def nested():
     g.map(0x3700_0000, 1, leaf(data(0x1000), LEAF | U))
     c.access("VU", va + 0x180_0020, "VS-stage PTE above 49 bits of GPA")
     c.access("VS", va + 0x1C0_0028, "VS-stage PTE behind a misaligned G-stage 2 MiB page")
+    vs.map(va + 0x220_0000, 1, pointer(0x29_0000_3800_0000))
+    c.access("VS", va + 0x220_5030, "VS-stage PTE at GPA bits 53, 51 and 48, entry 5")
 
     # VS-stage tables behind G-stage superpages
     table_2m = c.image.table()
@@ -419,6 +424,8 @@ def vs_bare():
     c.access("VS", 0x2000, "G-stage leaf without U")
     c.access("VS", 0x4_0000_0000_1000, "GPA bit 50")
     c.access("VS", 0x8000_0000_0000_1000, "GPA bit 63")
+    c.access("VS", 0x2468, "G-stage leaf without U, page offset")
+    c.access("VU", 0x7B29_0000_0030_1ABC, "GPA bits 63:56 and 55:50, page offset")
     c.context("hgatp", 0, 0, 0)
     c.access("VS", data(0x30_2028), "both stages Bare")
     c.access("VU", data(0x30_2030), "both stages Bare from VU")

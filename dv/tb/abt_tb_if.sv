@@ -28,7 +28,7 @@ interface abt_tb_if (
   logic [7:0][37:0] rsp_gppn;
   logic [7:0][1:0] rsp_fault;
   logic [7:0] rsp_implicit;
-  logic [7:0][49:0] rsp_gpa;
+  logic [7:0][55:0] rsp_gpa;
 
   // L1 invalidation broadcast
   logic inv_valid;

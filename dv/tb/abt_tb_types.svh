@@ -48,7 +48,7 @@ typedef struct packed {
   bit [37:0] gppn;
   bit [1:0] fault;
   bit implicit;
-  bit [49:0] gpa;
+  bit [55:0] gpa;
 } abt_rsp_t;
 
 // One legal outcome of a lookup
@@ -61,8 +61,7 @@ typedef struct packed {
   bit [37:0] gppn;
   bit [1:0] fault;
   bit implicit;
-  bit [49:0] gpa;
-  bit gpa_known;
+  bit [55:0] gpa;
   int reads;
 } abt_outcome_t;
 
@@ -150,8 +149,7 @@ endfunction
 
 function automatic string outcome_str(abt_outcome_t o);
   if (o.kind == `ABT_RSP_FAULT)
-    return $sformatf("fault kind=%0d implicit=%0d gpa=%h%s vsperm=%h", o.fault, o.implicit, o.gpa,
-                     o.gpa_known ? "" : "(any)", o.vsperm);
+    return $sformatf("fault kind=%0d implicit=%0d gpa=%h vsperm=%h", o.fault, o.implicit, o.gpa, o.vsperm);
   return $sformatf("xlate ppn=%h size=%s vsperm=%h gperm=%h gppn=%h", o.ppn, size_name(o.size), o.vsperm,
                    o.gperm, o.gppn);
 endfunction

@@ -252,7 +252,7 @@ class abt_tests;
         env.use_space(0, s);
         want = predict(env, 0, s, va);
         env.expect_true(want.kind == `ABT_RSP_FAULT && want.fault == `ABT_FAULT_GUEST && want.implicit &&
-                        want.gpa == table_gpa[49:0] + 8 * abt_ptgen::v_index(va, level),
+                        want.gpa == table_gpa + 8 * abt_ptgen::v_index(va, level),
                         $sformatf("testbench: level %0d cause %0d does not give an implicit guest fault", level, cause));
         env.lookup(0, va, 1'b1, it);
       end
@@ -337,24 +337,42 @@ class abt_tests;
     abt_space guest = env.gen.guest_space(g, 16'd46);
     abt_space gbare = env.gen.guest_space_gbare(16'd47);
     abt_space high_root = env.gen.guest_space(g, 16'd48);
+    abt_space vsbare = env.gen.guest_space_vsbare(g);
     abt_item it;
     bit [63:0] va_leaf = 64'h0000_0012_3456_7000;
     bit [63:0] va_table = 64'h0000_0022_3456_7000;
+    bit [55:0] leaf_gpa = 56'ha4_0000_1234_5000;
+    bit [55:0] table_gpa = 56'h10_0000_0000_0000;
+    bit [55:0] root_gpa;
     abt_space both[2] = '{guest, gbare};
     if (!env.gstage_en) return;
     foreach (both[k]) begin
       abt_space s = both[k];
-      void'(env.gen.vs_map(s, va_leaf, 0, 56'h04_0000_1234_5000, PTE_V | PTE_R | PTE_A));
-      void'(env.gen.vs_raw(s, va_table, 1, make_pte(44'h100_0000_0000, PTE_V)));
+      void'(env.gen.vs_map(s, va_leaf, 0, leaf_gpa, PTE_V | PTE_R | PTE_A));
+      void'(env.gen.vs_raw(s, va_table, 1, make_pte(table_gpa[55:12], PTE_V)));
       env.use_space(0, s);
-      env.lookup(0, va_leaf, 1'b1, it);
+      env.lookup(0, va_leaf + 12'h9a8, 1'b1, it);
+      if (s == guest)
+        env.expect_true(it.rsp.kind == `ABT_RSP_FAULT && it.rsp.fault == `ABT_FAULT_GUEST && !it.rsp.implicit &&
+                        it.rsp.gpa == leaf_gpa, $sformatf("final GPA %h gives %s", leaf_gpa, rsp_str(it.rsp)));
       env.lookup(0, va_table, 1'b1, it);
+      if (s == guest)
+        env.expect_true(it.rsp.kind == `ABT_RSP_FAULT && it.rsp.fault == `ABT_FAULT_GUEST && it.rsp.implicit &&
+                        it.rsp.gpa == table_gpa + 8 * abt_ptgen::v_index(va_table, 0),
+                        $sformatf("PTE at GPA %h gives %s", table_gpa, rsp_str(it.rsp)));
     end
     high_root.vsatp[43:38] = 6'h21;
+    root_gpa = {high_root.vsatp[43:0], 12'h000} + 8 * abt_ptgen::v_index(va_leaf, 3);
     env.use_space(0, high_root);
     env.lookup(0, va_leaf, 1'b1, it);
-    env.expect_true(it.rsp.kind == `ABT_RSP_FAULT && it.rsp.fault == `ABT_FAULT_GUEST && it.rsp.implicit,
-                    "root table GPA above 2^50 is not an implicit guest fault");
+    env.expect_true(it.rsp.kind == `ABT_RSP_FAULT && it.rsp.fault == `ABT_FAULT_GUEST && it.rsp.implicit &&
+                    it.rsp.gpa == root_gpa, $sformatf("root table PTE at GPA %h gives %s", root_gpa, rsp_str(it.rsp)));
+
+    // vsatp Bare reports the page of VA[55:0], and the L1 keeps VA[63:56]
+    env.use_space(0, vsbare);
+    env.lookup(0, 64'h7b29_0000_0030_1abc, 1'b1, it);
+    env.expect_true(it.rsp.kind == `ABT_RSP_FAULT && it.rsp.fault == `ABT_FAULT_GUEST && !it.rsp.implicit &&
+                    it.rsp.gpa == 56'h29_0000_0030_1000, $sformatf("vsatp Bare VA above 2^50 gives %s", rsp_str(it.rsp)));
     env.drain();
   endtask
 
@@ -1277,7 +1295,7 @@ class abt_tests;
       env.lookup(c, 64'h0000_0070_0000_0000 + 4096 * c, c % 2 && env.gstage_en, it);
       if (c % 2 && env.gstage_en) begin
         bit [63:0] va = 64'h0000_0071_0000_0000 + 4096 * c;
-        void'(env.gen.vs_map(guest, va, 0, 56'h3_0000_0000, PTE_V | PTE_R | PTE_A));
+        void'(env.gen.vs_map(guest, va, 0, 56'h3_0000_0000 | (56'(c / 4) << 53), PTE_V | PTE_R | PTE_A));
         env.lookup(c, va, 1'b1, it);
       end
     end
@@ -1316,7 +1334,7 @@ class abt_tests;
                                32'h10, 0, 1, 2, 3, 32'hffff, 32'h3fff, 32'hffff, 32'hffff_f000, 32'h3_ffff, 32'hf, 8,
                                32'h1, 32'h2, 32'h4, 32'h8, 32'h10, 32'h1, 32'he, 32'h3f, 32'h3f_0000, 32'hff_ffff,
                                32'h3, 32'h8000_0000, 32'hff, 32'h3, 32'h10, 32'h100, 1, 2, 3, 32'hffff_f000,
-                               32'h3_ffff, 32'h3_ffff};
+                               32'h3_ffff, 32'hff_ffff};
     bit [31:0] data;
     bit [1:0] resp;
     int found;

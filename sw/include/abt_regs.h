@@ -144,8 +144,8 @@
 #define ABT_FAULT_VA_HI_SHIFT  0
 #define ABT_FAULT_VA_HI_MASK   0x0003FFFFu
 
-/* FAULT_GPA_HI holds GPA bits 49:32 */
+/* FAULT_GPA_HI holds GPA bits 55:32 */
 #define ABT_FAULT_GPA_HI_SHIFT 0
-#define ABT_FAULT_GPA_HI_MASK  0x0003FFFFu
+#define ABT_FAULT_GPA_HI_MASK  0x00FFFFFFu
 
 #endif /* ABT_REGS_H */

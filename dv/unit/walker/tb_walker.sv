@@ -938,6 +938,10 @@ module tb_walker #(
                       u64'(1) << 48, 0, FAULT_GUEST, 0, 0, 0});
       cases.push_back('{"VS table GPA above bit 49", LT_GUEST1B, SIZE_4K, SIZE_4K, 0, 2,
                       u64'(1) << 48, 0, FAULT_GUEST, 1, 0, 0});
+      cases.push_back('{"VS leaf GPA bit 55", LT_GUEST1B, SIZE_2M, SIZE_4K, 0, 1, u64'(1) << 53,
+                      0, FAULT_GUEST, 0, 0, 0});
+      cases.push_back('{"VS table GPA bit 55", LT_GUEST1A, SIZE_4K, SIZE_4K, 0, 1, u64'(1) << 53,
+                      0, FAULT_GUEST, 1, 0, 0});
 
       // G stage on the final GPA
       cases.push_back('{"G leaf without U", LT_GUEST1A, SIZE_4K, SIZE_4K, 1, 0, 0, PTE_U,
@@ -966,6 +970,22 @@ module tb_walker #(
                       FAULT_ACCESS, 0, 1, 1});
     end
     foreach (cases[n]) fault_case(cases[n]);
+    if (GSTAGE_EN != 0) wide_root_case();
+  endtask
+
+  // vsatp root above 2^50: the first implicit access faults before any read
+  task automatic wide_root_case();
+    walk_rec_t rec;
+    walk_t want;
+    keys[LT_SCRATCH] = keys[LT_GUEST1A];
+    keys[LT_SCRATCH].sppn = keys[LT_SCRATCH].sppn | (u64'(1) << 43);
+    want = reference::walk(keys[LT_SCRATCH], u64'(64'h12_3456) << 12, 1'b1);
+    if (want.fault != FAULT_GUEST || !want.implicit || (want.gpa >> 55) != 1)
+      fail("wide root: reference gives no implicit guest fault at GPA bit 55");
+    clear_caches();
+    walk_one(LT_SCRATCH, 64'h12_3456, rec);
+    expect_value("wide root reads", rec.reads, 0);
+    expect_value("wide root gpa bit 55", longint'(rec.gpa >> 55), 1);
   endtask
 
   // Restart marks: with a read outstanding, and in the cycle of the leaf

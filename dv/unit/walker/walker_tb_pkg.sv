@@ -201,7 +201,7 @@ package walker_tb_pkg;
             w.fault = f;
             if (f == FAULT_GUEST) begin
               w.implicit = 1;
-              w.gpa = pte_gpa & low_bits(50);
+              w.gpa = pte_gpa & low_bits(56);
             end
             return w;
           end
@@ -244,7 +244,7 @@ package walker_tb_pkg;
             if (f != FAULT_NONE) begin
               w = '{default: 0};
               w.fault = f;
-              if (f == FAULT_GUEST) w.gpa = gpa & low_bits(50);
+              if (f == FAULT_GUEST) w.gpa = gpa & low_bits(56);
               return w;
             end
             w.ppn   = spa >> 12;
