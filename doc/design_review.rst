@@ -23,8 +23,9 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - A context frees only in a cycle with no attach, and an attach in that
        cycle keeps it answering.
-     - ``tb-coalesce_same_page``, ``tb-random_single`` with the one-response
-       assertion of the miss table checker, and the miss-table proof
+     - ``tb-attach_on_context_free``, ``tb-coalesce_same_page``,
+       ``tb-random_single`` with the one-response assertion of the miss table
+       checker, and the miss-table proof
    * - R2
      - A lookup reads the set one cycle before a fill is written, misses,
        finds the context already freed and starts a second walk. The second
@@ -148,5 +149,5 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - Scope read, retirement and restart marks happen in one cycle, and a
        split being set in that cycle counts as set.
-     - ``tb-inval_on_leaf_return`` and the split-race variant of the pipeline
-       Murphi model
+     - ``tb-split_in_scope_cycle``, ``tb-inval_on_leaf_return`` and the
+       split-race variant of the pipeline Murphi model

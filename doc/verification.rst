@@ -151,7 +151,10 @@ Review cases
      - Scenario
    * - R1
      - ``attach_on_context_free``
-     - A second core's miss arrives in the last answering cycle of a walk
+     - Three cores miss on one page, and a fourth core's miss is swept over
+       the cycles around the walk's last answer while four other cores keep
+       all sixteen walk contexts busy. The late miss attaches or hits, its
+       leaf PTE is read once, and every response is checked by the model.
    * - R2
      - ``lookup_in_fill_cycle``
      - Lookups accepted around the fill write, read count checked
@@ -198,8 +201,11 @@ Review cases
      - Fences covering one context in every cycle while its miss walks
    * - R15
      - ``split_in_scope_cycle``
-     - A VS-stage VA fence swept over offsets around the cycle a split walk
-       finishes
+     - Two first walks of a guest 2 MiB page over 4 KiB or 64 KiB G-stage
+       pages, under a fresh ASID each round, with the VS leaf remapped and an
+       HFENCE.VVMA by address for a third piece swept from six cycles before
+       to fourteen after the leaf's R beat. Every piece looked up after the
+       acknowledge must use the new leaf.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -243,7 +249,9 @@ Corner cases of the requirements
    * - ``warm_nested_miss``
      - The warm-miss target
    * - ``response_slot_contention``
-     - Continuous hits on a core while walk answers and a fence response wait
+     - A hit issued by one core in every cycle it can, with a miss from that
+       core and a second core on one page and a fence response aimed at the
+       walk answer. Every response arrives once and every hit in three cycles.
    * - ``ctxw_ordering``
      - Lookups just before and after a context write, and unsupported modes
    * - ``reserved_encodings``
@@ -259,8 +267,9 @@ Corner cases of the requirements
      - The remote cluster resets with commands outstanding both ways, half a
        command on the wire, and acknowledges in flight
    * - ``protected_walk_holdoff``
-     - A fourth restart protects a walk and a remote command waits on its
-       address flit
+     - Four covering fences restart a walk, then a fifth covering command
+       from a core, the global queue and the link in turn must not be
+       accepted until the walk has answered
 
 Reset tests
 ~~~~~~~~~~~
@@ -280,11 +289,17 @@ Reset tests
    * - ``reset_block_only``
      - The block resets while the remote cluster keeps running and resends
    * - ``reset_during_sync``
-     - Either side resets again during the SYNC exchange
+     - The block resets again zero to eight cycles after its ``SYNC``, the
+       remote cluster resets while the block waits for ``SYNC_ACK``, both
+       reset together, the block resets while it drains, and the remote
+       cluster resets with commands outstanding both ways. Every block reset
+       has an access on every port in its first cycle after.
    * - ``reset_one_cycle``
      - A one-cycle reset pulse in mid-traffic
    * - ``reset_outputs_low``
-     - Every ready and valid output low for every cycle of reset
+     - Every ready output low in every reset cycle, and every valid output
+       and ``irq`` low from the first reset edge on, for resets of 1 to 28
+       cycles under traffic, on the default and the no-link build
 
 Every test starts from random flop values (Verilator's random reset with a
 fixed seed), so nothing may rely on initial values.
@@ -304,18 +319,22 @@ Register tests
      - RW read-back, writes to RO registers, unmapped offsets, reads of
        ``CMD_PUSH``, address bits 1:0 and ``wstrb`` ignored
    * - ``reg_w1c_set_wins``
-     - ``IRQ_STATUS`` and ``CTXW_STATUS`` cleared in the cycle an event sets
-       them
+     - ``IRQ_STATUS[4]``, ``IRQ_STATUS[1]`` and ``CTXW_STATUS[0]`` cleared
+       with the event from three cycles before to three after the clearing
+       cycle, timed by ``irq``
    * - ``reg_fault_records``
      - Fault records from local and walk faults on each core, clearing, and
        a fault in the clearing cycle
    * - ``reg_irq``
      - ``irq`` against every enable and status bit
    * - ``reg_done_count``
-     - ``DONE_COUNT`` with remote acknowledges early, late and after a link
-       restart
+     - ``DONE_COUNT`` with remote acknowledges early, held and after a restart
+       of the remote cluster, polled throughout, on the default and the
+       no-link build
    * - ``reg_channel_order``
-     - W before AW, AW before W, and back-to-back reads and writes
+     - W before AW, AW before W and both together, with B and R held low for
+       up to eight cycles and a read of the same or another register in
+       flight with every write
 
 Build options
 ~~~~~~~~~~~~~
@@ -413,21 +432,72 @@ directed test.
 QEMU cross-check
 ----------------
 
-Spike is not served by the package registries we can reach, so we use QEMU's
-riscv64 system emulator with the hypervisor extension (Debian package
-qemu-system-riscv), the nearest served simulator. Page-table images and access
-lists written by the testbench generator are compiled with
-gcc-riscv64-unknown-elf into bare-metal programs for the virt machine
-(``-cpu rv64,h=true``). A program sets satp, vsatp and hgatp, performs each
-access of its list (in VS mode or with HLV for guest accesses), and records
-the loaded value or the trap cause, stval, htval and the implicit flag from
-the trap. The reference model translates the same list, and the two results
-must agree on every access.
+Spike is not served by the package registries we can reach, so we confirm the
+reference model's translations with QEMU's riscv64 system emulator and its
+hypervisor extension (Debian package qemu-system-riscv), the nearest served
+simulator. Each case holds a page-table image, values for satp, vsatp and
+hgatp, and a list of loads, each with the mode it runs in. The cases are
+written by a short generator script and kept with the other test inputs, so
+they change only when the generator does.
 
-The programs set A and D in every leaf and give loads R permission, so the
-checks that stay with the L1 do not fire in QEMU. QEMU reports a guest-page
-fault address as htval (the GPA shifted right by two), which we compare with
-``gpa``.
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Case
+     - Contents
+   * - ``sv48``
+     - Sv48 in S and U mode with every leaf size, every PTE check, an error on
+       a PTE read and non-canonical addresses
+   * - ``nested``
+     - Sv48 over Sv48x4 in VS and VU mode with every pairing of leaf sizes,
+       G-stage faults on the final address and on implicit PTE reads
+       (including GPAs with bits 55:50 set), VS-stage faults and errors in
+       either stage
+   * - ``order``
+     - VS-stage leaf faults that must win over a G-stage fault on the final
+       address
+   * - ``vsbare``
+     - vsatp Bare over Sv48x4, with GPA bits 49:48 and addresses above 2^50,
+       then both stages Bare and satp Bare
+   * - ``gbare``
+     - Sv48 guest tables with hgatp Bare
+
+Every case is compiled with gcc-riscv64-unknown-elf into one bare-metal
+program for the virt machine (``-cpu rv64,h=true,svnapot=true``), which
+carries the case text and applies it line by line. The program fills the data
+region with its own addresses, so a load returns the physical address it
+reached, and a PMP entry with no permissions stands for a page whose reads are
+answered with an error. Hardware A/D updating and PBMT are turned off in
+menvcfg and henvcfg, and SUM and MXR are clear, to match the block. A load in
+S or U mode is entered from M mode with mret. A load in VS or VU mode goes
+through HS mode and an sret with hstatus.SPV set. Nothing is delegated, so
+every trap is taken in M mode, including the ecall that ends a load that
+succeeded. The trap handler records mcause, mtval, mtval2, mtinst and the mode
+saved in mstatus.MPP and MPV. We take the implicit flag from mtinst, which
+holds a PTE-read pseudoinstruction after a guest-page fault on an implicit
+access.
+
+A Verilator testbench (``make qemu-<case>``, or ``make qemu`` for every case)
+loads the same case into the reference model and takes the one legal outcome
+of each load. It then applies the checks that the block leaves to the L1, as
+an L1 would for a load:
+
+- The VS-stage or single-stage leaf needs R and A, and U set for a user load
+  and clear otherwise. A failure here wins over a guest-page fault on the
+  final address.
+- The G-stage leaf of the final address needs R and A.
+- htval is ``gpa`` for an implicit fault, and ``gpa`` with the load's own
+  VA[11:0] for a final-address fault. Under vsatp Bare the GPA is the VA, so
+  VA[63:56] also comes from the load.
+
+The result must match QEMU on every load in the trapping mode, the loaded
+value or the cause, mtval, mtval2 (htval, the GPA shifted right by two) and
+the implicit flag. For example, a VS-mode load of VA 0x4001_B0A8 whose VS leaf
+names guest page 0xA4_0000_2001_B000 gets a guest-page fault with ``gpa`` =
+0xA4_0000_2001_B000, and QEMU reports mtval2 = 0x29_0000_0800_6C2A. A case
+fails when QEMU lacks the H extension, leaves hardware A/D updating on, or
+reports fewer loads than the case holds.
 
 Mutants
 -------

@@ -1469,6 +1469,15 @@ class abt_tests;
       "reg_header": reg_header(env);
       "global_under_load", "global_under_load_nolink": global_under_load(env);
       "global_queue_full": global_queue_full(env);
+      "attach_on_context_free": abt_tests_review::attach_on_context_free(env);
+      "split_in_scope_cycle": abt_tests_review::split_in_scope_cycle(env);
+      "response_slot_contention": abt_tests_review::response_slot_contention(env);
+      "protected_walk_holdoff": abt_tests_review::protected_walk_holdoff(env);
+      "reset_during_sync": abt_tests_review::reset_during_sync(env);
+      "reset_outputs_low", "reset_outputs_low_nolink": abt_tests_review::reset_outputs_low(env);
+      "reg_w1c_set_wins": abt_tests_review::reg_w1c_set_wins(env);
+      "reg_done_count", "reg_done_count_nolink": abt_tests_review::reg_done_count(env);
+      "reg_channel_order": abt_tests_review::reg_channel_order(env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask
