@@ -107,7 +107,12 @@ class abt_os;
       `ABT_STAGE_HOST:
       it = abt_item::fence(`ABT_FENCE_SFENCE_VMA, c.addr_en, {14'd0, c.vpn, 12'd0}, c.asid_en, c.asid);
       `ABT_STAGE_VS: begin
-        env.ctxw(core, `ABT_CSR_HGATP, make_atp(`ABT_MODE_SV48, {2'b00, c.vmid}, env.model.hgatp[core][43:0]));
+        // HFENCE.VVMA takes its VMID from hgatp. Load the whole hgatp of that
+        // guest, because one VMID with two G-stage roots would mix tables in
+        // the VMID-keyed G-stage cache.
+        bit [63:0] hgatp = make_atp(`ABT_MODE_SV48, {2'b00, c.vmid}, env.model.hgatp[core][43:0]);
+        foreach (env.gen.guests[i]) if (env.gen.guests[i].vmid == c.vmid) hgatp = env.gen.guests[i].hgatp;
+        env.ctxw(core, `ABT_CSR_HGATP, hgatp);
         it = abt_item::fence(`ABT_FENCE_HFENCE_VVMA, c.addr_en, {14'd0, c.vpn, 12'd0}, c.asid_en, c.asid);
       end
       `ABT_STAGE_G:

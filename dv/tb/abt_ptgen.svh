@@ -67,6 +67,7 @@ class abt_space;
 endclass
 
 class abt_ptgen;
+  abt_guest guests[$];
   abt_mem_image mem;
   bit [55:0] next_host;
   bit [55:0] next_data_pa;
@@ -154,6 +155,7 @@ class abt_ptgen;
     g.hgatp = make_atp(`ABT_MODE_SV48, {2'b00, vmid}, g.root[55:12]);
     g.next_table_gpa = 50'h0000_4000_0000;
     if (with_data) add_guest_data(g);
+    guests.push_back(g);
     return g;
   endfunction
 
