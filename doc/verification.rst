@@ -387,35 +387,158 @@ Formal properties
 -----------------
 
 SymbiYosys proves at small sizes what simulation reaches least easily. Each
-property is written as an immediate assertion or a single-expression clocked
-assertion for Yosys, and again as concurrent SVA for Verilator.
+property is written for Yosys as an immediate assertion or a
+single-expression clocked assertion, and again as concurrent SVA in the
+checker bound into the unit, so it also runs in every top-level test.
+``make formal`` runs the default tasks of every job in ``formal/``, one after
+another, and fails on any result other than PASS unless the README lists the
+job as a failing proof. The other tasks are run by hand with
+``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
+shared, loaded machine, where the default tasks took 355 s of CPU and six
+minutes in all.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 14 40 16 10 10 10
 
-   * - Unit
+   * - Job and task
      - Properties
-   * - ``abt_ltag_map``
-     - A port never loads a tag that is retiring or not ACTIVE. A tag is never
-       FREE while any holder has it. At most one port is answered per cycle.
-   * - ``abt_miss_table``
-     - Every miss entry is answered once. A context never frees in a cycle
-       with an attach. A core never owns more than six contexts.
-   * - ``abt_shootdown``
-     - A source is handshaken only in a start cycle. Completion never comes
-       before the drain. Restart marks and retirement share the scope cycle.
-   * - ``abt_xlink``
-     - At most four commands outstanding, acknowledges matched in order, no
-       flit between a header and its address.
-   * - ``abt_slice``
-     - At most one way hits. No lookup stalls after its grant.
-   * - ``abt_fifo``
-     - Nothing is lost or duplicated, and order is kept.
+     - Engine and kind
+     - Result
+     - CPU time
+     - Run by
+   * - ``fifo`` ``prove``
+     - At depths 3, 4 and 8 the count follows the handshakes with no
+       overflow or underflow, and a tracked item leaves once, in order and
+       with its own data. Nothing is accepted or offered in reset.
+     - abc pdr, unbounded
+     - PASS
+     - 18 s
+     - ``make formal``
+   * - ``ltag_map`` ``prove``, ``prove8``
+     - At four tags and two ports, and at eight tags and four ports, a held
+       tag is never FREE and is reused only when nothing holds it. A port
+       gets only a live tag of its own key, and one port is answered per
+       cycle, never in reset. The tag states exclude each other.
+     - abc pdr, unbounded
+     - PASS
+     - 2 s
+     - ``make formal``
+   * - ``miss_table`` ``prove``, ``prove3``
+     - Every response answers an outstanding miss of its own core and ID
+       with a fresh translation of its own page and tag. A walk goes only to
+       a free walker context, a context never frees with a miss attached or
+       attaching, and a core owns at most the cap. The arrival order is total,
+       so the oldest eligible miss is unique. Run at two cores, two IDs and
+       two contexts with a cap of 1, and at three contexts with a cap of 2.
+     - smtbmc yices, k-induction of depth 3, unbounded
+     - PASS
+     - 9 s
+     - ``make formal``
+   * - ``pte_port`` ``full``
+     - At sixteen contexts, reads go out on AR in order with at most two
+       waiting and one read per ID, and every R beat returns once to its own
+       context with its own half. An error beat gives ``pr_err`` and then
+       the error record. Nothing is accepted or offered in reset.
+     - abc pdr, unbounded
+     - PASS
+     - 14 s
+     - ``make formal``
+   * - ``shootdown`` ``prove``, ``nolink``
+     - At two cores, two slices and four tags, with and without the link, one
+       source is handshaken per start and gets exactly one completion. With
+       slices that take a probe within 3 cycles and answer it within 4, the
+       acknowledge comes within 40 cycles, or 200 for flush-all. Restart
+       marks and retirement match a reference scope in the scope cycle, and
+       completion waits for every probe and the drain. Nothing is accepted,
+       started or finished in reset.
+     - abc pdr, unbounded
+     - PASS
+     - 14 s
+     - ``make formal``
+   * - ``xlink`` ``both``
+     - Two full-size links back to back, either side reset at any time.
+       Commands reach the peer engine once each and in order, and after a
+       restart the peer's oldest unacknowledged command comes first. At most
+       four are outstanding, each acknowledge is of the oldest command after
+       the peer applied it, and no global command is taken before RUN. Once
+       both sides run, the oldest command is acknowledged within 40 cycles
+       (the helper steps bound it by 23). Once neither side drains, both run
+       within 32 cycles.
+     - abc pdr, unbounded
+     - PASS
+     - 294 s
+     - ``make formal``
+   * - ``xlink`` ``reset``
+     - One link of each build with free inputs. Every ready and valid output
+       is low in every reset cycle. The drain lasts exactly 1,024 cycles, and
+       in it every inbound flit is taken and nothing is sent or started.
+     - abc pdr, unbounded
+     - PASS
+     - under 1 s
+     - ``make formal``
+   * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
+     - Each job reaches its corner cases (listed in its ``.sby`` file).
+     - smtbmc, depth 12 to 24
+     - PASS
+     - 4 s
+     - ``make formal``
+   * - ``xlink`` ``progress``
+     - As ``both``, with side 0 reset only at the start
+     - abc pdr, unbounded
+     - PASS
+     - 124 s
+     - by hand
+   * - ``xlink`` ``safety``
+     - As ``progress`` without the two bounds and their helpers
+     - abc pdr, unbounded
+     - PASS
+     - 306 s
+     - by hand
+   * - ``xlink`` ``full``
+     - As ``progress``, with the real 1,024-cycle drain instead of the cut
+     - abc pdr, unbounded
+     - PASS
+     - 1,027 s
+     - by hand
+   * - ``xlink`` ``cover``
+     - Four commands outstanding each way, an acknowledge after a full pass
+       through the peer engine on each side, and a command acknowledged after
+       side 1 restarted (step 76)
+     - smtbmc yices, depth 80
+     - PASS
+     - 58 s
+     - by hand
+   * - ``ltag_map`` ``bmc``
+     - The ``prove`` properties at the full 32 tags and eight ports
+     - smtbmc boolector, bounded, depth 10
+     - PASS
+     - 75 s
+     - by hand
+   * - ``pte_port`` ``small``
+     - The ``full`` properties at four contexts
+     - abc pdr, unbounded
+     - PASS
+     - 1 s
+     - by hand
 
-A property is proved by induction at reduced sizes (for example four and
-eight local tags) and checked to a bound at full size. Each result states the
-sizes and the depth it reached.
+The pair tasks of the link cut the RTL's 1,024-cycle drain counter, and the
+harness lets each drain end at any time from 32 cycles after reset on. The
+RTL's drain is one of those lengths, so whatever holds for the cut model
+holds for the RTL. The ``reset`` task proves the length itself on the uncut
+RTL, and the ``full`` task repeats ``progress`` on it. The remote engines in
+the harness start a command within 3 cycles of being free and finish it
+within 6, and the two bounds are for that engine. Put together, both sides
+run within 1,056 cycles of the last reset. The side reset last leaves DRAIN
+exactly 1,024 cycles after its reset, the other side has left it by then,
+and both run within 32 cycles more.
+
+Every property proved in a unit job has a twin in the checker bound into
+that unit in ``dv/sva``. The link's pair properties need both ends, and the
+top-level testbench has one ``abt_xlink`` facing the remote cluster model, so
+they are checked from each end on its own. The checker keeps the drain, tag
+order, in-order acknowledges and the send backlog at our end, and the remote
+cluster model checks order, duplicates and acknowledges at the other.
 
 Murphi models
 -------------

@@ -98,6 +98,8 @@ module abt_ltag_map_sva (
   assert property (miss_free |-> $onehot(alloc_vec) && (alloc_vec & ~ltag_free) == '0);
   a_evict_onehot :
   assert property (evict_cand != '0 |-> $onehot(evict_vec) && (evict_vec & ~evict_cand) == '0);
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> rv_ack == '0);
 
   // Holders: a held tag is never FREE, and a holder only appears for a tag
   // that was live or already held a cycle before.

@@ -109,6 +109,8 @@ module abt_pte_port_sva (
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0)
       !rst_n |-> !rd_ready && !m_axi_arvalid && !m_axi_rready && !pr_valid);
+  a_err_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !err_valid);
 
   // Reads go out on AR in the order the walker gave them, at most two wait,
   // and each ID returns once to a walk that is waiting for it.

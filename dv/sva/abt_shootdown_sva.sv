@@ -242,6 +242,31 @@ module abt_shootdown_sva (
   a_probe_only_open :
   assert property (prb_valid != '0 |-> open_src != '0 && !retired);
 
+  // Twins of the formal job: a start only when the engine is free, the
+  // flush outcome, retirement only for the scope or a split VS tag, no probe
+  // in the scope cycle, and nothing taken, started or finished in reset.
+  logic [NTAG-1:0] split_now;
+
+  always_comb begin
+    for (int t = 0; t < NTAG; t++) begin
+      split_now[t] = ent_split[t] || (split_valid && split_ltag == t[`ABT_LTAG_W-1:0]);
+    end
+  end
+
+  a_take_when_free :
+  assert property (any_take |-> open_src == '0 || any_done);
+  a_flush_scope :
+  assert property (rs_valid |-> flush_all == (stage == `ABT_STAGE_ALL));
+  a_flush_done_swept :
+  assert property (any_done && stage == `ABT_STAGE_ALL |-> flush_swept);
+  a_retire_only_scope :
+  assert property (rt_valid |-> ref_retire || (stage == `ABT_STAGE_VS && (rt_mask & split_now) != '0));
+  a_probe_after_scope :
+  assert property (prb_valid != '0 |-> !rs_valid);
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> fn_ready == '0 && !gq_ready &&
+      !lr_ready && !any_done && prb_valid == '0 && !rs_valid && !rt_valid);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 

@@ -55,12 +55,34 @@ module abt_xlink_sva #(
       !rst_n
   ) |-> !m_xlink_valid && !m_xlink_ack_valid && !lr_valid && !ls_acked);
 
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0)
+      !rst_n |-> !m_xlink_valid && !m_xlink_ack_valid && !lr_valid && !ls_acked);
+
   // engine side handshakes
   a_lr_stable :
   assert property (lr_valid && !lr_ready |=> lr_valid && $stable(lr_cmd));
 
   generate
     if (XLINK_EN != 0) begin : g_link
+
+      // The drain lasts 1,024 cycles. In it every inbound flit is taken
+      // and nothing is sent or started, and the SYNC follows right after.
+      int drain_age;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          drain_age <= 0;
+        end else if (drain_age < 1026) begin
+          drain_age <= drain_age + 1;
+        end
+      end
+
+      a_drain_quiet :
+      assert property (drain_age < 1024 |-> s_xlink_ready && !m_xlink_valid && !lr_valid &&
+          !ls_ready && !ls_acked && !synced);
+      a_drain_sync :
+      assert property (drain_age == 1025 |-> m_xlink_valid && tx_type == `ABT_FLIT_SYNC);
 
       // outbound bookkeeping: commands taken and not yet acknowledged
       int out_count;

@@ -2,7 +2,7 @@
 # tracked item leaving a full FIFO.
 [tasks]
 prove : default
-cover
+cover : default
 
 [options]
 prove: mode prove

@@ -2,7 +2,7 @@
 # and at eight tags with four ports; the full size is checked to a bound.
 [tasks]
 prove : default
-prove8
+prove8 : default
 bmc
 
 [options]

@@ -121,6 +121,8 @@ module ltag_map_formal (
       assert ((ret_mask & ltag_free) == {NTAG{1'b0}});
       assert ((ltag_active & (ltag_free | ret_mask)) == {NTAG{1'b0}});
     end
+    // no port is answered in reset
+    if (past_valid && !rst_n) assert (rv_ack == {NPORT{1'b0}});
   end
 
 endmodule

@@ -4,8 +4,8 @@
 # two. The cover task reaches each case within 12 cycles.
 [tasks]
 prove : default
-prove3
-cover
+prove3 : default
+cover : default
 
 [options]
 prove: mode prove

@@ -3,7 +3,7 @@
 [tasks]
 small
 full : default
-cover
+cover : default
 
 [options]
 small: mode prove

@@ -3,8 +3,8 @@
 # retires a split tag, a remote flush-all and a start in a completion cycle.
 [tasks]
 prove : default
-nolink
-cover
+nolink : default
+cover : default
 
 [options]
 prove: mode prove

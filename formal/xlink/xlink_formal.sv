@@ -21,12 +21,18 @@ module xlink_formal (
   // received within the 1,024-cycle window after a reset, so the engines
   // here take a remote command within TAKE_WAIT cycles of being free and
   // finish it within DONE_WAIT. Under that we prove the acknowledge of the
-  // oldest command once both sides run, and both sides running again after
-  // a reset, within these bounds.
+  // oldest command within ACK_BOUND cycles once both sides run, and both
+  // sides running within SYNC_WAIT cycles once neither side drains. With the
+  // 1,024-cycle drain, both sides run within 1,056 cycles of the last reset.
   localparam integer TAKE_WAIT = 3;
   localparam integer DONE_WAIT = 6;
   localparam integer ACK_BOUND = 40;
-  localparam integer SYNC_BOUND = 1100;
+  localparam integer SYNC_WAIT = 32;
+
+  // With ABSTRACT_DRAIN the script cuts the drain counter, so a drain may
+  // end any time from DRAIN_MIN cycles after reset on. The RTL's 1,024
+  // cycles are one of those choices, and the reset task proves that length.
+  localparam integer DRAIN_MIN = 32;
 
   wire [1:0] m_valid;
   wire [1:0] m_ready;
@@ -79,21 +85,30 @@ module xlink_formal (
   reg past_valid = 1'b0;
   always @(posedge clk) past_valid <= 1'b1;
 
-  // Cycles since the last reset while either side is not yet running
-  reg [10:0] sync_age_reg;
+  // Drain state of each side, read from the RTL
+  wire [1:0] draining;
+  wire [1:0] drain_zero;
+
+  assign draining[0] = g_side[0].link.g_link.phase_reg == 2'd0;
+  assign draining[1] = g_side[1].link.g_link.phase_reg == 2'd0;
+  assign drain_zero[0] = g_side[0].link.g_link.drain_count_reg == 10'd0;
+  assign drain_zero[1] = g_side[1].link.g_link.drain_count_reg == 10'd0;
+
+  // Cycles with both sides out of reset and out of DRAIN, not both running
+  reg [5:0] sync_age_reg;
   wire both_run = synced[0] && synced[1];
 
   always @(posedge clk) begin
-    if (!rst_n[0] || !rst_n[1] || both_run) begin
-      sync_age_reg <= 11'd0;
-    end else if (sync_age_reg != 11'h7ff) begin
-      sync_age_reg <= sync_age_reg + 11'd1;
+    if (!rst_n[0] || !rst_n[1] || |draining || both_run) begin
+      sync_age_reg <= 6'd0;
+    end else if (sync_age_reg != 6'h3f) begin
+      sync_age_reg <= sync_age_reg + 6'd1;
     end
   end
 
 `ifdef PROGRESS
   always @(*) begin
-    if (past_valid && rst_n[0] && rst_n[1]) assert (sync_age_reg < SYNC_BOUND);
+    if (past_valid && rst_n[0] && rst_n[1]) assert (sync_age_reg < SYNC_WAIT);
   end
 `endif
 
@@ -198,6 +213,77 @@ module xlink_formal (
         end
       end
 
+`ifdef PROGRESS
+      // Steps of the oldest command once both sides run: a SYNC_ACK we
+      // still owe, sending the command, the peer engine taking it, applying
+      // it, the acknowledge pulse and its count here. Each step has a short
+      // bound, and the age is at most the bounds of the steps before plus
+      // the time in this one, so the steps add up to 23 cycles. pdr did not
+      // converge on the acknowledge bound without these helpers.
+      localparam [2:0] STEP_SACK = 3'd0;
+      localparam [2:0] STEP_SEND = 3'd1;
+      localparam [2:0] STEP_TAKE = 3'd2;
+      localparam [2:0] STEP_APPLY = 3'd3;
+      localparam [2:0] STEP_ACK = 3'd4;
+      localparam [2:0] STEP_COUNT = 3'd5;
+
+      wire counting = rst_n[0] && rst_n[1] && both_run && waiting != 0;
+      reg [2:0] step;
+      reg [4:0] step_start;
+      reg [3:0] step_length;
+      reg [2:0] step_last_reg;
+      reg [3:0] step_age_reg;
+      reg counted_reg;
+      wire [3:0] step_age = (counted_reg && step == step_last_reg && step_age_reg != 4'hf) ?
+          step_age_reg + 4'd1 : 4'd0;
+
+      always @(*) begin
+        if (ls_acked[g]) begin
+          step = STEP_COUNT;
+        end else if (ack_valid[P]) begin
+          step = STEP_ACK;
+        end else if (g_check[P].engine_busy_reg) begin
+          step = STEP_APPLY;
+        end else if (g_side[g].link.g_link.sent_count_reg != 3'd0) begin
+          step = STEP_TAKE;
+        end else if (!g_side[g].link.g_link.need_sack_reg) begin
+          step = STEP_SEND;
+        end else begin
+          step = STEP_SACK;
+        end
+        case (step)
+          STEP_SACK: {step_start, step_length} = {5'd0, 4'd4};
+          STEP_SEND: {step_start, step_length} = {5'd4, 4'd4};
+          STEP_TAKE: {step_start, step_length} = {5'd8, 4'd6};
+          STEP_APPLY: {step_start, step_length} = {5'd14, 4'd7};
+          STEP_ACK: {step_start, step_length} = {5'd21, 4'd1};
+          default: {step_start, step_length} = {5'd22, 4'd1};
+        endcase
+      end
+
+      always @(posedge clk) begin
+        counted_reg <= counting && !ls_acked[g];
+        step_last_reg <= step;
+        step_age_reg <= step_age;
+      end
+`endif
+
+`ifdef ABSTRACT_DRAIN
+      // drain no shorter than DRAIN_MIN
+      reg [4:0] life_reg;
+      always @(posedge clk) begin
+        if (!rst_n[g]) begin
+          life_reg <= 5'd0;
+        end else if (life_reg != 5'h1f) begin
+          life_reg <= life_reg + 5'd1;
+        end
+      end
+
+      always @(*) begin
+        if (rst_n[g] && draining[g] && life_reg < DRAIN_MIN - 1) assume (!drain_zero[g]);
+      end
+`endif
+
       always @(*) begin
         if (!past_valid) assume (!rst_n[g]);
 `ifdef ONE_RESET
@@ -232,16 +318,37 @@ module xlink_formal (
           assert (!ls_ready[g] || synced[g]);
 `ifdef PROGRESS
           assert (ack_age_reg < ACK_BOUND);
+          if (counting) begin
+            assert ({1'b0, ack_age_reg} <= {1'b0, step_start} + step_age);
+            assert (step_age < step_length);
+          end
 `endif
         end
-`ifdef RESET_QUIET
-        // no valid output in any reset cycle, the first one included
-        if (past_valid && !rst_n[g]) begin
-          assert (!m_valid[g] && !ack_valid[g] && !lr_valid[g] && !ls_acked[g]);
-        end
-`endif
       end
     end
   endgenerate
+
+`ifdef COVER
+  // Reachability: four commands outstanding, an acknowledge after a full
+  // pass through the peer engine on each side, and a command of side 0
+  // acknowledged after side 1 restarted
+  reg restarted_reg;
+  always @(posedge clk) begin
+    if (!past_valid) begin
+      restarted_reg <= 1'b0;
+    end else if (both_run && !rst_n[1]) begin
+      restarted_reg <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (past_valid && rst_n == 2'b11) begin
+      cover (g_check[0].waiting == 3'd4 && g_check[1].waiting == 3'd4);
+      cover (ls_acked[0] && g_check[0].ack_age_reg >= 6'd10);
+      cover (ls_acked[1] && g_check[1].ack_age_reg >= 6'd10);
+      cover (restarted_reg && both_run && ls_acked[0]);
+    end
+  end
+`endif
 
 endmodule

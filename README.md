@@ -74,5 +74,5 @@ The full-size synthesis and 400 MHz timing (`make synth`) did not finish in this
 | missed target | `coverage` | Line, branch and cover-point coverage against the 90% target was not measured to completion before landing. |
 | missed target | `synth` | Full-size synthesis and the 400 MHz timing report did not finish. A flat run spent over 40 minutes in ABC and a hierarchical run stopped with an ABC failure on the slice array module. |
 | open item | mutant table | Four rows left the table when their lines changed (one in abt_top, three in the walk caches), so it holds 26 rows. A new draw to bring it back to 30, and runs of the rows outside the slice and walker, are still to be done. |
-| open item | formal | The link progress bound (`xlink progress` task) did not converge in 40 minutes, and the cap of six walks per core is proved only at reduced sizes (cap 1 and 2). `make formal` runs the default task of each job. |
+| open item | formal | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task. |
 | open item | scrubber speed | The slice reports a scrub read two cycles after its grant, so a sweep takes 3 cycles a set when idle and 4 when urgent (384 to 512 cycles) instead of about 256. |
