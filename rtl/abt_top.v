@@ -2,7 +2,7 @@
 
 module abt_top #(
     parameter GSTAGE_EN = 1,
-    parameter XLINK_EN = 1
+    parameter XLINK_EN  = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -368,7 +368,7 @@ module abt_top #(
   integer q;
   always @(*) begin
     core_res_valid = {`ABT_NCORE{1'b0}};
-    core_res_hit = {`ABT_NCORE{1'b0}};
+    core_res_hit   = {`ABT_NCORE{1'b0}};
     core_res_xlate = {`ABT_NCORE * `ABT_XL_W{1'b0}};
     for (r = 0; r < `ABT_NCORE; r = r + 1) begin
       for (q = 0; q < `ABT_NSLICE; q = q + 1) begin
