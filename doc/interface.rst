@@ -55,10 +55,15 @@ Per-core buses are packed with core *c* in bits ``[c*W+W-1:c*W]``, where *W*
 is the width for one core given in the tables. A width written as 8 x *W*
 means one field of *W* bits per core.
 
-Every output is driven from a flop, except the ready outputs
-(``s_core_req_ready``, ``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready``, ``s_xlink_ready`` and ``m_axi_rready``), which may depend
-on inputs of the same cycle. No valid input may depend on a ready output.
+Every output is driven from flops through at most a shallow decode and the
+reset gate, and depends on no input of the same cycle other than ``rst_n``.
+The exceptions are the ready outputs (``s_core_req_ready``,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_xlink_ready``
+and ``m_axi_rready``), which may depend on inputs of the same cycle. No valid
+input may depend on a ready output. The L1 invalidation outputs are decoded
+from the shootdown engine's state and ``irq`` is an AND-OR of the interrupt
+status and enable flops. The output delays of the synthesis constraints
+cover this logic.
 
 Clock and reset
 ~~~~~~~~~~~~~~~
@@ -200,8 +205,8 @@ All response outputs are registered and valid only in the cycle that
 L1 invalidation broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-All outputs are registered and valid in the one cycle that
-``m_l1_inv_valid`` is asserted. There is no ready, and every L1 applies the
+All outputs come from the shootdown engine's flops and are valid in the one
+cycle that ``m_l1_inv_valid`` is asserted. There is no ready, and every L1 applies the
 invalidation in that cycle.
 
 .. list-table::
