@@ -76,7 +76,8 @@ coverage-ci:
 mutants:
 	@bash dv/mutants/run.sh
 
-# Units whose own tests pass take part in CI
-MUTANT_CI_FILTER := abt_slice|abt_walk
+# CI runs the rows of the units with their own testbench. All 30 rows take about half an hour
+# (see the mutants README), which the CI budget cannot hold next to coverage.
+MUTANT_CI_FILTER := abt_slice|abt_superpage|abt_walk
 mutants-ci:
 	@MUTANT_FILTER='$(MUTANT_CI_FILTER)' bash dv/mutants/run.sh

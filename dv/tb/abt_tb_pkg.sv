@@ -17,5 +17,6 @@ package abt_tb_pkg;
   `include "abt_env.svh"
   `include "abt_os.svh"
   `include "abt_tests_review.svh"
+  `include "abt_tests_mutants.svh"
   `include "abt_tests.svh"
 endpackage

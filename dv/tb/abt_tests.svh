@@ -1478,6 +1478,8 @@ class abt_tests;
       "reg_w1c_set_wins": abt_tests_review::reg_w1c_set_wins(env);
       "reg_done_count", "reg_done_count_nolink": abt_tests_review::reg_done_count(env);
       "reg_channel_order": abt_tests_review::reg_channel_order(env);
+      "l1_broadcast_fields": abt_tests_mutants::l1_broadcast_fields(env);
+      "fill_compare_backlog": abt_tests_mutants::fill_compare_backlog(env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

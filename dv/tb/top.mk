@@ -109,6 +109,8 @@ $(eval $(call tb_test,reg_w1c_set_wins,default,308))
 $(eval $(call tb_test,reg_done_count,default,309))
 $(eval $(call tb_test,reg_done_count_nolink,nolink,310))
 $(eval $(call tb_test,reg_channel_order,default,311))
+$(eval $(call tb_test,l1_broadcast_fields,default,501))
+$(eval $(call tb_test,fill_compare_backlog,default,502))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
