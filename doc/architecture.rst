@@ -332,6 +332,22 @@ holds is retired and the port waits for the scrubber. One port is served per
 cycle, round-robin. A port loads the answer only if the tag is still ACTIVE
 and is not retiring in that cycle. Otherwise it resolves again.
 
+A port that retired a tag this way holds a claim until it is answered, and it
+retires no second tag while its claim stands. Every claim is owed one of the
+tags that come back to FREE, so a port without a claim allocates only while
+there are more FREE tags than claims. Otherwise it retires a tag of its own
+and waits too. For example, when all 32 tags are ACTIVE and core 0 has retired
+tag 12, a new context from core 1 that arrives in the cycle the sweep frees
+tag 12 does not take it. Core 1 retires another tag and is answered after the
+next sweep. Freed tags go to the waiting ports in round-robin order, not in the
+order of their claims.
+
+A claim holds a port back only while some tag is RETIRED or being retired.
+When none is, nothing will come back for the port (its key changed while it
+waited, or its new tag was retired before the answer), so it retires another
+tag when it is next served. A waiting port therefore always has a RETIRED tag
+on its way back, and it waits only for a sweep.
+
 A RETIRED entry keeps its fields until it is freed. It is freed when a sweep
 that started after its retirement has finished in all eight slices, or a
 flush-all has reached its drain step, and nothing holds the tag any more. The

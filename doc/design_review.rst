@@ -151,3 +151,14 @@ architecture document and the Aberlour-TLB interface specification.
        split being set in that cycle counts as set.
      - ``tb-split_in_scope_cycle``, ``tb-inval_on_leaf_return`` and the
        split-race variant of the pipeline Murphi model
+   * - R16
+     - Every tag is ACTIVE. Core 0 retires tag X to make room and waits for
+       the sweep. Core 1 asks for a new context one cycle before the sweep
+       frees X and takes it. Core 0 finds no FREE tag, may not retire another
+       while its first claim stands, and no sweep is pending, so its lookups
+       are never accepted.
+     - High
+     - A freed tag goes to a claiming port first, and a claim lapses when no
+       tag is RETIRED or being evicted, so the port evicts again.
+     - ``test-ltag_map``, the stall-bound proof of the tag-map formal job and
+       ``tb-tag_exhaustion``

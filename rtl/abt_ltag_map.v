@@ -101,6 +101,12 @@ module abt_ltag_map (
   wire [NTAG-1:0] alloc_now;
   wire evict_start;
   wire evict_now;
+  wire sel_claim;
+  wire claim_backed;
+  wire spare_free;
+  wire can_alloc;
+  reg [TAG_W:0] free_count;
+  reg [TAG_W:0] claim_count;
   wire [NTAG-1:0] touch_vec;
 
   wire [NTAG-1:0] hold_now;
@@ -170,16 +176,39 @@ module abt_ltag_map (
     end
   endgenerate
 
-  // Allocation of the lowest free tag
-  assign alloc_vec   = free_vec & ~(free_vec -{{(NTAG - 1) {1'b0}}, 1'b1});
-  assign miss_free   = sel_live & ~hit & |free_vec;
-  assign miss_full   = sel_live & ~hit & ~|free_vec;
-  assign alloc_now   = miss_free ? alloc_vec : {NTAG{1'b0}};
+  // Tags owed to claims
+  always @(*) begin
+    free_count  = {(TAG_W + 1) {1'b0}};
+    claim_count = {(TAG_W + 1) {1'b0}};
+    for (i = 0; i < NTAG; i = i + 1) begin
+      free_count = free_count + free_vec[i];
+    end
+    for (i = 0; i < NPORT; i = i + 1) begin
+      claim_count = claim_count + claim_reg[i];
+    end
+  end
 
-  // Eviction, one per waiting port
-  assign evict_start = miss_full & ~|(claim_reg & sel_port_reg) & ~evict_valid_reg;
-  assign evict_now   = evict_start & |evict_cand;
-  assign touch_vec   = ack ? hit_vec : alloc_now;
+  // A port that evicted is owed one of the tags that come back, so a port
+  // without a claim allocates only when there are more FREE tags than claims.
+  // Otherwise it evicts a tag of its own.
+  assign sel_claim = |(claim_reg & sel_port_reg);
+  assign spare_free = free_count > claim_count;
+  assign can_alloc = sel_claim ? |free_vec : spare_free;
+
+  // Allocation of the lowest free tag
+  assign alloc_vec = free_vec & ~(free_vec -{{(NTAG - 1) {1'b0}}, 1'b1});
+  assign miss_free = sel_live & ~hit & can_alloc;
+  assign miss_full = sel_live & ~hit & ~can_alloc;
+  assign alloc_now = miss_free ? alloc_vec : {NTAG{1'b0}};
+
+  // Eviction, one per waiting port. A claim holds the port back only while
+  // some tag is RETIRED or being evicted. With none left, nothing will come
+  // back for it (its key changed, or its new tag was retired before the ack),
+  // so the port evicts again.
+  assign claim_backed = |retired_reg | evict_valid_reg;
+  assign evict_start = miss_full & ~(sel_claim & claim_backed) & ~evict_valid_reg;
+  assign evict_now = evict_start & |evict_cand;
+  assign touch_vec = ack ? hit_vec : alloc_now;
 
   // Holders of every tag
   generate

@@ -387,8 +387,7 @@ module abt_miss_table (
 
   // A response whose walk is marked in this cycle is withdrawn before the
   // port can take it, so nothing stale leaves once a shootdown has started.
-  // The held tag keeps that path to wr_valid short. This block stays apart
-  // from the one reading wr_ack, which would otherwise look like a loop.
+  // The held tag keeps that path to wr_valid short.
   always @(*) begin
     for (c = 0; c < NCORE; c = c + 1) begin
       cancel[c] = response_valid_reg[c] && rs_valid && rs_mask[response_ltag_reg[c]];

@@ -1,12 +1,10 @@
 `include "abt_defs.vh"
 
 // Invalidation engine shared by local fences, global commands and remote
-// link commands, one command at a time. A command is picked and its covered
-// local tags are computed ahead of time, and the source is handshaken only
-// in the cycle the command starts. The next cycle is the scope step (tag
-// retirement, walk restart marks, cache clears), then come the probes to all
-// eight slices when the command is by address, three drain cycles, and the
-// completion pulses.
+// link commands, one command at a time. A command either retires the local
+// tags it covers or probes the slices by address, and it marks the walks
+// under those tags for restart. It completes once every lookup accepted
+// before it has drained.
 module abt_shootdown #(
     parameter GSTAGE_EN = 1,
     parameter XLINK_EN  = 1

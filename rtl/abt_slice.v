@@ -1,11 +1,9 @@
 `include "abt_defs.vh"
 
 // One TLB slice: 128 sets of eight 4 KiB ways in SRAM plus a 32-entry
-// superpage array. A granted lookup drives the SRAM address in cycle 0, is
-// compared and reduced to one entry in cycle 1 and answers from registers in
-// cycle 2, so it never stalls. Fills and probes wait in one in-order queue
-// and take slots from the crossbar, while scrub slots clear retired tags one
-// set at a time.
+// superpage array. Lookups are pipelined and never stall. Fills and probes
+// wait in one in-order queue for crossbar slots, and scrub slots clear the
+// ways of retired tags one set at a time.
 module abt_slice #(
     parameter SLICE_ID = 0
 ) (

@@ -149,8 +149,8 @@ module abt_superpage (
   assign fill_write = fill_en ? fill_slot : {NSP{1'b0}};
 
   // Entry fields are also written into free and overlapped entries, which
-  // stay or become invalid. That keeps the overlap priority out of the field
-  // enables, where it made synthesis take minutes per slice.
+  // stay or become invalid. This keeps the overlap priority out of the wide
+  // field enables.
   assign field_write = fill_en ? ~valid_reg | fill_overlap | fill_slot : {NSP{1'b0}};
 
   assign used_set = used_reg | touch_match | fill_write;

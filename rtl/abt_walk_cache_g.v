@@ -168,8 +168,8 @@ module abt_walk_cache_g (
   end
 
   // Entry fields are also written into free and overlapped entries, which
-  // stay or become invalid. That keeps the overlap priority out of the field
-  // enables, where it made synthesis take minutes.
+  // stay or become invalid. This keeps the overlap priority out of the wide
+  // field enables.
   assign field_write = insert ? ~valid_reg | overlap |
       (use_pointer ? {{(ENTRIES - 1) {1'b0}}, 1'b1} << pointer_reg : {ENTRIES{1'b0}}) :
       {ENTRIES{1'b0}};

@@ -169,9 +169,8 @@ module abt_walk_cache_vs (
   end
 
   // Entry fields are also written into every free entry, which stays invalid,
-  // and into every entry of the same key, of which there is at most one. That
-  // keeps the key priority out of the field enables, where it made synthesis
-  // take minutes.
+  // and into the entry of the same key, if any. This keeps the key priority
+  // out of the wide field enables.
   assign field_write = insert ? ~valid_reg | same_key |
       (use_pointer ? {{(ENTRIES - 1) {1'b0}}, 1'b1} << pointer_reg : {ENTRIES{1'b0}}) :
       {ENTRIES{1'b0}};

@@ -22,6 +22,12 @@ module abt_ltag_map_sva (
     input wire [`ABT_NLTAG-1:0] evict_cand,
     input wire [`ABT_NLTAG-1:0] evict_vec,
     input wire miss_free,
+    input wire miss_full,
+    input wire evict_now,
+    input wire evict_valid_reg,
+    input wire sel_claim,
+    input wire [`ABT_NCORE-1:0] claim_reg,
+    input wire [`ABT_NLTAG-1:0] rt_mask,
     input wire [`ABT_NLTAG*`ABT_KEY_W-1:0] key_flat
 );
 
@@ -63,6 +69,27 @@ module abt_ltag_map_sva (
     swept_last <= retired_reg & swept_reg;
   end
 
+  // Cycles in which a request is pending while every tag is ACTIVE, none
+  // retires and one could be evicted. A request dropped before its ack ends
+  // the count, because the port gave up rather than being refused.
+  localparam integer STALL_LIMIT = 3;
+  reg [NPORT-1:0] req_last;
+  reg [NPORT-1:0] ack_last;
+  reg [2:0] stall_count;
+  wire stall;
+  wire dropped;
+
+  assign stall = (rv_req & ~rv_ack) != '0 && rv_ack == '0 && ltag_free == '0 && retired_reg == '0
+      && ret_mask == '0 && rt_mask == '0 && evict_cand != '0;
+  assign dropped = (req_last & ~ack_last & ~rv_req) != '0;
+
+  always @(posedge clk) begin
+    req_last <= rst_n ? rv_req : '0;
+    ack_last <= rst_n ? rv_ack : '0;
+    if (!rst_n || !stall || dropped) stall_count <= 3'd0;
+    else if (stall_count != 3'd7) stall_count <= stall_count + 3'd1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -100,6 +127,16 @@ module abt_ltag_map_sva (
   assert property (evict_cand != '0 |-> $onehot(evict_vec) && (evict_vec & ~evict_cand) == '0);
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> rv_ack == '0);
+
+  // Waiting for a tag. A port that finds no tag and does not evict always
+  // has a RETIRED tag (or one being evicted) on its way back to FREE, and a
+  // FREE tag owed to a claim goes to a port without one only if spare.
+  a_wait_progress :
+  assert property (miss_full && !evict_now |-> retired_reg != '0 || evict_valid_reg || evict_cand == '0);
+  a_alloc_owed :
+  assert property (miss_free && !sel_claim |-> $countones(ltag_free) > $countones(claim_reg));
+  a_stall_bound :
+  assert property (stall_count <= STALL_LIMIT);
 
   // Holders: a held tag is never FREE, and a holder only appears for a tag
   // that was live or already held a cycle before.

@@ -52,7 +52,10 @@ module abt_miss_table_sva #(
     input logic [2:0] ctx_marks_reg[NCTX],
     input logic [2:0] ctx_fills_reg[NCTX],
     input logic [2:0] owned_reg[NCORE],
-    input logic [NCTX-1:0] free
+    input logic [NCTX-1:0] free,
+    input logic [`ABT_ID_W:0] queue_count_reg[NCORE],
+    input logic [NCORE-1:0] queue_push,
+    input logic [NCORE-1:0] queue_pop
 );
 
   localparam logic [2:0] ENTRY_FREE = 3'd0;
@@ -253,6 +256,16 @@ module abt_miss_table_sva #(
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !ws_valid && wr_valid == '0);
 
+  // New-miss queues, NID deep per core
+  for (genvar c = 0; c < NCORE; c++) begin : g_queue
+    a_queue_depth :
+    assert property (queue_count_reg[c] <= (`ABT_ID_W + 1)'(NID));
+    a_queue_no_overflow :
+    assert property (queue_push[c] && !queue_pop[c] |-> queue_count_reg[c] < (`ABT_ID_W + 1)'(NID));
+    a_queue_no_underflow :
+    assert property (queue_pop[c] |-> queue_count_reg[c] != '0);
+  end
+
 endmodule
 
 bind abt_miss_table abt_miss_table_sva u_sva (
@@ -292,5 +305,8 @@ bind abt_miss_table abt_miss_table_sva u_sva (
     .ctx_marks_reg(ctx_marks_reg),
     .ctx_fills_reg(ctx_fills_reg),
     .owned_reg(owned_reg),
-    .free(free)
+    .free(free),
+    .queue_count_reg(queue_count_reg),
+    .queue_push(queue_push),
+    .queue_pop(queue_pop)
 );

@@ -69,8 +69,14 @@ module ltag_map_formal (
 
   // Every holder of a tag, and the key of the acknowledged port
   reg [NTAG-1:0] hold_any;
+  reg [NTAG-1:0] port_held;
   reg [KEY_W-1:0] ack_key;
   integer i;
+
+  always @(*) begin
+    port_held = {NTAG{1'b0}};
+    for (i = 0; i < NPORT; i = i + 1) port_held = port_held | port_hold[i*NTAG+:NTAG];
+  end
 
   always @(*) begin
     hold_any = miss_hold;
@@ -94,6 +100,39 @@ module ltag_map_formal (
     past_hold   <= rst_n ? hold_any : {NTAG{1'b0}};
     past_active <= rst_n ? ltag_active : {NTAG{1'b0}};
     past_free   <= ltag_free;
+  end
+
+  // RETIRED tags, rebuilt from the retirements and the FREE set
+  reg  [NTAG-1:0] retired_seen;
+  wire [NTAG-1:0] retired_now;
+  wire [NTAG-1:0] evictable;
+
+  always @(posedge clk) begin
+    retired_seen <= rst_n ? (retired_seen & ~ltag_free) | ret_mask : {NTAG{1'b0}};
+  end
+
+  assign retired_now = retired_seen & ~ltag_free;
+  assign evictable   = ~ltag_free & ~retired_now & ~port_held & ~rt_mask;
+
+  // Cycles in which a request waits while every tag is ACTIVE, none retires
+  // and one could be evicted. A request dropped before its ack ends the count.
+  localparam integer STALL_LIMIT = 3;
+  reg [NPORT-1:0] req_last;
+  reg [NPORT-1:0] ack_last;
+  reg [2:0] stall_count;
+  wire stall;
+  wire dropped;
+
+  assign stall = (rv_req & ~rv_ack) != {NPORT{1'b0}} && rv_ack == {NPORT{1'b0}}
+      && ltag_free == {NTAG{1'b0}} && retired_now == {NTAG{1'b0}} && ret_mask == {NTAG{1'b0}}
+      && rt_mask == {NTAG{1'b0}} && evictable != {NTAG{1'b0}};
+  assign dropped = (req_last & ~ack_last & ~rv_req) != {NPORT{1'b0}};
+
+  always @(posedge clk) begin
+    req_last <= rst_n ? rv_req : {NPORT{1'b0}};
+    ack_last <= rst_n ? rv_ack : {NPORT{1'b0}};
+    if (!rst_n || !stall || dropped) stall_count <= 3'd0;
+    else if (stall_count != 3'd7) stall_count <= stall_count + 3'd1;
   end
 
   // Environment: reset first, and a holder appears only for a tag that was
@@ -120,6 +159,9 @@ module ltag_map_formal (
       // only ACTIVE tags retire, and the states exclude each other
       assert ((ret_mask & ltag_free) == {NTAG{1'b0}});
       assert ((ltag_active & (ltag_free | ret_mask)) == {NTAG{1'b0}});
+      // a waiting request is answered, or a tag is evicted for it, within
+      // the limit while nothing is on its way back to FREE
+      assert (stall_count <= STALL_LIMIT);
     end
     // no port is answered in reset
     if (past_valid && !rst_n) assert (rv_ack == {NPORT{1'b0}});
