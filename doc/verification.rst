@@ -383,6 +383,142 @@ These cover points must each be hit:
   ``SYNC_ACK``
 - every register access kind (read, write, W1C, SLVERR)
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage`` builds the four top-level builds and the slice and walker
+unit testbenches with Verilator line, branch and user coverage, runs every
+top-level test and both unit tests on their fixed seeds, and merges the data.
+Testbench code is not instrumented. A line counts as hit when any point that
+spans it was hit, and every arm of an ``if``, ``case`` or ``?:`` counts as one
+branch, summed over instances and builds. The report prints these figures per
+RTL file and in total, and the count of every cover point. It fails when a
+total is under 90%, when a cover point is missed or absent from the data, when
+an RTL file has no points, or when a run that did not report a failure left no
+data. A failing test exits before it writes its data, so its coverage is not
+counted and ``make test`` reports the failure.
+
+The builds run one at a time and each test starts as soon as its own build is
+there. A full run took 58 minutes on a shared 8-CPU machine with
+``TB_JOBS=3`` and ``COV_JOBS=2``. Each top-level build took 11 to 13 minutes
+of that, so the four builds alone exceed the CI budget on such a machine.
+
+The last full run (79 runs, all passing) gave the figures below.
+``split_scope_cycle_sweep`` was added after it and run alone on the same
+default build, and merged with the full run it leaves every figure as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``abt_cmd_regs.v``
+     - 230/230
+     - 114/115
+   * - ``abt_core_port.v``
+     - 192/192
+     - 84/84
+   * - ``abt_fifo.v``
+     - 17/17
+     - 15/15
+   * - ``abt_ltag_lru.v``
+     - 7/7
+     - 4/4
+   * - ``abt_ltag_map.v``
+     - 54/54
+     - 27/27
+   * - ``abt_miss_age.v``
+     - 8/8
+     - 4/4
+   * - ``abt_miss_table.v``
+     - 263/263
+     - 112/112
+   * - ``abt_pte_check.v``
+     - 4/4
+     - 8/8
+   * - ``abt_pte_port.v``
+     - 28/28
+     - 20/20
+   * - ``abt_rr_arbiter.v``
+     - 18/18
+     - 5/5
+   * - ``abt_scrubber.v``
+     - 19/19
+     - 10/10
+   * - ``abt_shootdown.v``
+     - 100/100
+     - 55/55
+   * - ``abt_slice.v``
+     - 115/115
+     - 63/63
+   * - ``abt_slice_array.v``
+     - 30/30
+     - 14/14
+   * - ``abt_sram_1rw.v``
+     - 6/6
+     - 4/4
+   * - ``abt_superpage.v``
+     - 47/47
+     - 20/20
+   * - ``abt_top.v``
+     - 10/10
+     - 2/2
+   * - ``abt_walk_cache_g.v``
+     - 68/68
+     - 25/25
+   * - ``abt_walk_cache_vs.v``
+     - 71/71
+     - 34/34
+   * - ``abt_walker.v``
+     - 137/137
+     - 53/53
+   * - ``abt_walker_step.v``
+     - 181/181
+     - 68/68
+   * - ``abt_xbar.v``
+     - 23/23
+     - 4/4
+   * - ``abt_xlink.v``
+     - 111/111
+     - 45/46
+   * - Total
+     - 1,739/1,739 (100.0%)
+     - 790/792 (99.7%)
+
+Two branch arms are not covered. The saturation of ``FAULT_COUNT`` at
+0xFFFF_FFFF needs 2^32 fault responses. In ``abt_xlink``, a ``SYNC`` from the
+peer in the one cycle after the drain, before our own ``SYNC`` has been
+loaded, needs both sides to leave their drain in the same cycle.
+
+All 154 reachable cover points were hit. One cover point is excluded,
+because its case cannot happen. A split flag that a walk reports in the scope
+cycle of a VS-stage command that covers it (``c_retire_split_in_scope``) never
+appears, because in that cycle the restart mask marks the walk and a marked
+walk does not hand over its result. ``split_in_scope_cycle`` and
+``split_scope_cycle_sweep`` sweep fences across that cycle and check that no
+stale piece survives.
+
+Lines, arms and cover points that cannot be reached are excluded in
+``dv/coverage/exclusions.txt``, each with its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - ``abt_walker.v``, default arm of the context state case
+     - The state register only ever holds the six encoded states, so the
+       default arm never runs.
+   * - ``abt_miss_table.v``, ``else if (ws_open)`` of the walk start register
+     - The walker takes a walk start in every cycle out of reset, so
+       ``ws_open`` is always true there.
+   * - Cover point ``c_retire_split_in_scope``
+     - A walk under a covered tag is marked in the scope cycle and does not
+       report its split flag in that cycle.
+
 Formal properties
 -----------------
 

@@ -8,7 +8,8 @@ import subprocess
 import sys
 
 TARGET = 90.0
-COVER_INSTANCE = ".u_cover_points."
+COVER_SOURCE = "dv/sva/abt_cover_points.sv"
+FILE_LIST = "rtl/abt.f"
 
 # Arms of if, case and ?: statements
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
@@ -52,6 +53,17 @@ def read_exclusions(path):
     return exclusions
 
 
+def declared_covers(path):
+    """Cover point labels of the source, with the per-slice way macro expanded."""
+    with open(path, encoding="utf-8") as source:
+        text = source.read()
+    names = set(re.findall(r"^\s*(c_\w+)\s*:\s*$", text, re.M))
+    ways = re.findall(r"c_way_hit_``s``_(\d+)", text)
+    for slice_index in re.findall(r"^\s*`ABT_COVER_WAY_HITS\((\d+)\)", text, re.M):
+        names.update(f"c_way_hit_{slice_index}_{way}" for way in ways)
+    return names
+
+
 def ranges(numbers):
     spans = []
     for number in sorted(numbers):
@@ -88,19 +100,22 @@ def main():
     args = parser.parse_args()
     problems = []
 
-    # Runs and their verdicts
+    # Runs and their verdicts. A failing test exits before it writes its
+    # data, so its coverage is left out, and make test reports the failure.
     verdicts = collections.Counter()
     present = []
     for path in args.data:
         name = os.path.basename(path)[:-len(".dat")]
         result = verdict(os.path.join(args.logs, name + ".log"))
         verdicts[result] += 1
-        if result != "pass":
-            print(f"run {name}: {result}")
         if os.path.exists(path):
             present.append(path)
+            if result != "pass":
+                print(f"run {name}: {result}")
+        elif result == "fail":
+            print(f"run {name}: fail, its coverage is not counted")
         else:
-            problems.append(f"missing data file {path}")
+            problems.append(f"run {name}: {result}, no data file")
     print(f"runs: {len(args.data)}, " + ", ".join(f"{n} {v}" for v, n in sorted(verdicts.items())))
     if not present:
         sys.exit("no coverage data")
@@ -115,14 +130,14 @@ def main():
     counts = collections.Counter()
     spans = {}
     covers = collections.Counter()
+    cover_lines = {}
     for fields, count in read_points(args.merged):
         kind = fields.get("t")
         if kind == "user":
-            where = fields.get("h", "")
-            if COVER_INSTANCE in where:
-                name = where.split(COVER_INSTANCE, 1)[1]
-                name = name.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+            if os.path.relpath(fields.get("f", "")) == COVER_SOURCE:
+                name = fields.get("o", "").split(".")[-1]
                 covers[name] += count
+                cover_lines[name] = int(fields["l"])
             continue
         source = os.path.relpath(fields.get("f", ""))
         if not re.fullmatch(r"rtl/[^/]+\.v", source) or kind not in ("line", "branch"):
@@ -153,9 +168,17 @@ def main():
                 line_hits[source][number] = line_hits[source].get(number, False) or count > 0
         if arm in BRANCH_KINDS and not excluded(source, spans[key] or [line]):
             branch_hits[source][key] = count > 0
+    excluded_covers = sorted(name for name in covers if excluded(COVER_SOURCE, [cover_lines[name]]))
     for index, exclusion in enumerate(exclusions):
         if index not in used:
             problems.append(f"exclusion matches no point: {exclusion[0]}:{exclusion[1]}")
+
+    # Every file of the design must have points
+    with open(FILE_LIST, encoding="utf-8") as listing:
+        design = [text.strip() for text in listing if text.strip().endswith(".v")]
+    for source in design:
+        if source not in line_hits:
+            problems.append(f"no coverage points for {source}")
 
     # Table
     print(f"\n{'file':28} {'lines':>15} {'branches':>15}")
@@ -182,13 +205,20 @@ def main():
         print(f"  {source}: {ranges(set(numbers))}")
 
     # Cover points
-    missed_covers = sorted(name for name, count in covers.items() if count == 0)
-    print(f"\ncover points: {len(covers) - len(missed_covers)} of {len(covers)} hit")
+    print("\ncover points:")
+    for name in sorted(covers):
+        print(f"  {name:36} {covers[name]:10}")
+    missed_covers = sorted(name for name, count in covers.items()
+                           if count == 0 and name not in excluded_covers)
+    print(f"cover points: {len(covers) - len(missed_covers) - len(excluded_covers)} of "
+          f"{len(covers) - len(excluded_covers)} hit, {len(excluded_covers)} excluded")
+    for name in excluded_covers:
+        print(f"  excluded: {name}")
     for name in missed_covers:
         print(f"  not hit: {name}")
 
-    if not covers:
-        problems.append("no cover points in the data")
+    for name in sorted(declared_covers(COVER_SOURCE) - set(covers)):
+        problems.append(f"cover point {name} is not in the data")
     if missed_covers:
         problems.append(f"{len(missed_covers)} cover points not hit")
     if line_total < TARGET:

@@ -59,20 +59,32 @@ module abt_cover_points #(
   default disable iff (!rst_n);
 
   genvar s;
-  genvar w;
   genvar c;
   genvar e;
   genvar k;
 
-  // Hits in every slice and way
-  generate
-    for (s = 0; s < NSLICE; s = s + 1) begin : g_slice
-      for (w = 0; w < NWAY; w = w + 1) begin : g_way
-        c_way_hit :
-        cover property (slice_lookup[s] && slice_key_match[s*NWAY+w]);
-      end
-    end
-  endgenerate
+  // Hits in every slice and way. The points are written out, because points
+  // inside a generate loop share one counter unless coverage is kept per
+  // instance, which makes the build several times slower.
+  `define ABT_COVER_WAY_HITS(s) \
+  c_way_hit_``s``_0 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+0]); \
+  c_way_hit_``s``_1 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+1]); \
+  c_way_hit_``s``_2 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+2]); \
+  c_way_hit_``s``_3 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+3]); \
+  c_way_hit_``s``_4 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+4]); \
+  c_way_hit_``s``_5 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+5]); \
+  c_way_hit_``s``_6 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+6]); \
+  c_way_hit_``s``_7 : cover property (slice_lookup[s] && slice_key_match[s*NWAY+7]);
+
+  `ABT_COVER_WAY_HITS(0)
+  `ABT_COVER_WAY_HITS(1)
+  `ABT_COVER_WAY_HITS(2)
+  `ABT_COVER_WAY_HITS(3)
+  `ABT_COVER_WAY_HITS(4)
+  `ABT_COVER_WAY_HITS(5)
+  `ABT_COVER_WAY_HITS(6)
+  `ABT_COVER_WAY_HITS(7)
+  `undef ABT_COVER_WAY_HITS
 
   // Superpage hits by size
   reg [4:0] superpage_size_hit;

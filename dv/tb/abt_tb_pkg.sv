@@ -17,6 +17,7 @@ package abt_tb_pkg;
   `include "abt_env.svh"
   `include "abt_os.svh"
   `include "abt_tests_review.svh"
+  `include "abt_tests_cov.svh"
   `include "abt_tests_mutants.svh"
   `include "abt_tests.svh"
 endpackage
