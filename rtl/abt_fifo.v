@@ -58,9 +58,11 @@ module abt_fifo #(
     end
   end
 
-  // storage
+  // Storage. The free slot under the write pointer takes s_data in every
+  // cycle with room, so a late s_valid only reaches the pointers and the
+  // count, not the enables of every data flop.
   always @(posedge clk) begin
-    if (push) begin
+    if (s_ready) begin
       mem_reg[wr_ptr_reg] <= s_data;
     end
   end

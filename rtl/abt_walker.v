@@ -432,7 +432,10 @@ module abt_walker #(
       out_gpa_reg <= ctx_gpa_reg[done_ctx];
       out_xlate_reg <= ctx_xlate_reg[done_ctx];
       out_split_reg <= ctx_split_reg[done_ctx];
-    end else if (load_step) begin
+    end else if (out_free) begin
+      // Loaded whenever the register is free rather than on load_step,
+      // which keeps the G-cache result off these enables. The fields are
+      // only read with out_valid_reg set.
       out_ctx_reg <= step_ctx_reg;
       out_ltag_reg <= ctx_ltag_reg[step_ctx_reg];
       out_vpn_reg <= ctx_vpn_reg[step_ctx_reg];

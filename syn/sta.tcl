@@ -1,11 +1,17 @@
-# Slow-corner setup timing of the synthesized netlist
-# Environment: ABT_NETLIST, ABT_LIBS, ABT_SDC, ABT_REPORT_DIR
+# Setup at the slow corner and hold at the fast corner of the synthesized netlist
+# Environment: ABT_NETLIST, ABT_WC_LIBS, ABT_BC_LIBS, ABT_SDC, ABT_REPORT_DIR
 
-# The PDK libraries carry timing groups on output pins, which are harmless
-suppress_msg 1212
+# The PDK libraries carry timing groups on output pins, which are harmless.
+# The fast-corner SIMPLE library is a later release whose XOR arcs do not pair
+# up with the slow one (1111), and one fakeram view serves both corners (1140).
+suppress_msg 1212 1111 1140
 
-foreach lib $::env(ABT_LIBS) {
-  read_liberty $lib
+define_corners WC BC
+foreach lib $::env(ABT_WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(ABT_BC_LIBS) {
+  read_liberty -corner BC $lib
 }
 read_verilog $::env(ABT_NETLIST)
 link_design abt_top
@@ -49,7 +55,6 @@ proc unit_of {name} {
 
 # Endpoints: flop data pins, macro inputs and output ports
 set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
-set flops [all_registers -cells -edge_triggered]
 set endpoints [dict create]
 
 foreach pin [all_registers -data_pins -edge_triggered] {
@@ -64,14 +69,14 @@ foreach macro $macros {
 }
 dict set endpoints outputs [all_outputs]
 
-# Counts
-set cells [get_cells -hierarchical *]
+# Counts. The macros are clocked, so all_registers lists them too.
 set leaf 0
-foreach cell $cells {
+foreach cell [get_cells -hierarchical *] {
   if {![get_property $cell is_hierarchical]} {
     incr leaf
   }
 }
+set flops [expr {[llength [all_registers -cells -edge_triggered]] - [llength $macros]}]
 
 set summary [open $report_dir/timing_summary.txt w]
 proc say {text} {
@@ -81,39 +86,64 @@ proc say {text} {
 
 say [format "Clock period      %.0f ps" [get_property [get_clocks core_clock] period]]
 say "Cells             $leaf"
-say "Flops             [llength $flops]"
+say "Flops             $flops"
 say "Macros            [llength $macros]"
 say ""
-say [format "%-14s %10s  %s" unit "slack (ps)" "worst endpoint"]
+say [format "%-14s %10s %10s  %s" unit "setup WC" "hold BC" "worst setup endpoint"]
 
-set worst ""
-set paths [open $report_dir/timing_paths.txt w]
+proc worst {ends kind corner} {
+  set path [find_timing_paths -to $ends -path_delay $kind -corner $corner -group_path_count 1]
+  if {[llength $path] == 0} {
+    return {}
+  }
+  return [list [get_property $path slack] [get_full_name [get_property $path endpoint]]]
+}
+
+set worst_setup ""
+set worst_hold ""
+set setup_end ""
+set hold_end ""
+file delete $report_dir/timing_paths.txt $report_dir/hold_paths.txt
 foreach unit [lsort [dict keys $endpoints]] {
   set ends [dict get $endpoints $unit]
-  set path [find_timing_paths -to $ends -path_delay max -group_path_count 1]
-  if {[llength $path] == 0} {
+  set setup [worst $ends max WC]
+  set hold [worst $ends min BC]
+  if {[llength $setup] == 0} {
     say [format "%-14s %10s" $unit unconstrained]
     continue
   }
-  set slack [get_property $path slack]
-  set end_pin [get_full_name [get_property $path endpoint]]
-  say [format "%-14s %10.1f  %s" $unit $slack $end_pin]
-  if {$worst eq "" || $slack < $worst} {
-    set worst $slack
+  lassign $setup setup_slack end_pin
+  lassign $hold hold_slack hold_pin
+  say [format "%-14s %10.1f %10.1f  %s" $unit $setup_slack $hold_slack $end_pin]
+  if {$worst_setup eq "" || $setup_slack < $worst_setup} {
+    set worst_setup $setup_slack
+    set setup_end $end_pin
   }
+  if {$hold ne "" && ($worst_hold eq "" || $hold_slack < $worst_hold)} {
+    set worst_hold $hold_slack
+    set hold_end $hold_pin
+  }
+
+  set paths [open $report_dir/timing_paths.txt a]
   puts $paths "==== $unit"
   close $paths
-  report_checks -to $ends -path_delay max -group_path_count 3 \
+  report_checks -to $ends -path_delay max -corner WC -group_path_count 3 \
     -fields {fanout cap slew} -digits 1 >> $report_dir/timing_paths.txt
-  set paths [open $report_dir/timing_paths.txt a]
+  set paths [open $report_dir/hold_paths.txt a]
+  puts $paths "==== $unit"
+  close $paths
+  report_checks -to $ends -path_delay min -corner BC -group_path_count 1 \
+    -fields {fanout cap slew} -digits 1 >> $report_dir/hold_paths.txt
 }
-close $paths
 
 say ""
-say [format "Worst setup slack %.1f ps" $worst]
+say [format "Worst setup slack %.1f ps at WC (%s)" $worst_setup $setup_end]
+say [format "Worst hold slack  %.1f ps at BC (%s)" $worst_hold $hold_end]
 close $summary
 
-if {$worst < 0} {
+# Hold is reported only. With an ideal clock it has no skew to meet, and the
+# flow repairs hold after clock tree synthesis.
+if {$worst_setup < 0} {
   puts "synth: negative setup slack"
   exit 1
 }

@@ -37,12 +37,15 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | The test command: lint, elab, test and the QEMU cross-check, as CI runs them |
+| `make ci` | The test command: lint, elab, test, the QEMU cross-check, formal, coverage and the CI share of the mutants |
 | `make lint` | Verilator -Wall and slang on the four shipped builds |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level tests with assertions on |
 | `make qemu` | QEMU cross-check of the reference model's translations |
 | `make model` | Murphi models of the shootdown handshake (rumur, outside CI) |
+| `make formal` | SymbiYosys proofs, the default tasks of every job |
+| `make coverage` | Line, branch and cover-point coverage of every test |
+| `make mutants` | All 30 mutant rows, each on its own copy of the tree |
 | `make synth` | OpenROAD flow synthesis for ASAP7 and a timing report at 400 MHz |
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
@@ -63,16 +66,33 @@ Figures from the top-level testbench against the memory model with 150-cycle lat
 | Remote command acknowledge, worst, full load | 40 cycles | 9 cycles | `make tb-shootdown_bound_full_load` |
 | Flush-all acknowledge, worst | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
 | Walk contexts busy at once, reads in flight | 16 | 16 | `make tb-shootdown_bound_full_load` |
-| Mutants of the slice and walker rows killed | all | 8 of 8 (three of those rows later left the table when their lines changed) | `make mutants-ci` |
+| Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived | `make mutants` |
+| Mutants of the slice, superpage and walker rows, killed | all | 6 of 6 | `make mutants-ci` |
+| RTL line coverage, all tests | 90% | 100.0% (1,739 of 1,739) | `make coverage` |
+| RTL branch coverage, all tests | 90% | 99.7% (790 of 792) | `make coverage` |
+| Test plan cover points hit | all | 154 of 154, one excluded as unreachable | `make coverage` |
 
-The full-size synthesis and 400 MHz timing (`make synth`) did not finish in this round, so no cell count, macro count or slack is reported here. An earlier synthesis of one slice alone with its fakeram macros showed about 57,000 cells and +1.08 ns worst setup slack at the slow corner, before placement. Coverage (`make coverage`) did not finish in this round either.
+The full-size default build is synthesized with `make synth`. The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net, which the flow buffers at placement. A run takes 35 to 60 minutes on a shared machine, three quarters of it in ABC.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Cells, standard cells and macros | | 738,349 | `make synth` |
+| Flops | | 98,952 | `make synth` |
+| fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
+| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +109 ps, walker step to the VS-cache insertion register | `make synth` |
+| Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data | `make synth` |
+
+Most cells sit in flop arrays that the plan keeps out of SRAM. The eight 32-entry superpage arrays take 31% of them, the valid and PLRU bits of the slices 18% and the miss table 14%, while the 8,192 way entries themselves are in the 128 macros.
 
 ## Known issues
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| missed target | `coverage` | Line, branch and cover-point coverage against the 90% target was not measured to completion before landing. |
-| missed target | `synth` | Full-size synthesis and the 400 MHz timing report did not finish. A flat run spent over 40 minutes in ABC and a hierarchical run stopped with an ABC failure on the slice array module. |
-| open item | mutant table | Four rows left the table when their lines changed (one in abt_top, three in the walk caches), so it holds 26 rows. A new draw to bring it back to 30, and runs of the rows outside the slice and walker, are still to be done. |
-| open item | formal | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task. |
+| open item | CI time | A full `make coverage` rebuilds the four top-level builds with coverage and runs every test again, which took 58 minutes on a loaded 8-CPU machine. CI therefore runs longer than the half-hour aim. Sharing the instrumented builds with `make test` would remove the second pass. |
+| open item | `synth` | The synthesis figures are from before placement. The walker step path (context select, G-cache lookup, insertion and read-queue enables) keeps only +109 ps, which wires will take from. Hold fails at 7,323 endpoints by at most 30.6 ps, all short only by the 50 ps clock uncertainty (with none, every path meets hold), and the flow pads them after clock tree synthesis. |
+| open item | mutants in CI | CI runs the six rows of the units with their own testbench (slice, superpage, walker). The other 24 rows each need a top-level build and take about half an hour together, so they run in `make mutants` outside CI. |
+| open item | tag wait order | When several cores wait for a local tag, freed tags go to the claiming ports in round-robin order rather than claim order, so a core can wait more than one sweep under heavy churn (worst seen 238 cycles, `make test-ltag_map`). No core waits forever. |
+| open item | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
+| open item | formal | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | open item | scrubber speed | The slice reports a scrub read two cycles after its grant, so a sweep takes 3 cycles a set when idle and 4 when urgent (384 to 512 cycles) instead of about 256. |
+| not built | `make pnr` | Place and route of the block (unit by unit, since it is far past 40,000 cells), the gate-level top-level test and the start-from-X reset check in Icarus are not set up yet. |
