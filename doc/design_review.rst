@@ -125,8 +125,8 @@ architecture document and the Aberlour-TLB interface specification.
      - The L1 broadcast of a VS-stage command by address is widened to its
        whole ASID and VMID context. On its own HFENCE.VVMA by address, a
        core's L1 drops the whole context.
-     - ``tb-split_superpage_va_fence`` and ``tb-global_under_load`` (L1
-       model)
+     - ``tb-split_superpage_va_fence``, ``tb-l1_broadcast_fields`` and
+       ``tb-global_under_load`` (L1 model)
    * - R13
      - Under vsatp Bare a guest lookup is a 50-bit GPA. Tags and merge
        compares that keep only VPN bits 35:0 let GPAs that differ in bits
