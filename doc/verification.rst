@@ -399,13 +399,10 @@ data. A failing test exits before it writes its data, so its coverage is not
 counted and ``make test`` reports the failure.
 
 The builds run one at a time and each test starts as soon as its own build is
-there. A full run took 58 minutes on a shared 8-CPU machine with
-``TB_JOBS=3`` and ``COV_JOBS=2``. Each top-level build took 11 to 13 minutes
-of that, so the four builds alone exceed the CI budget on such a machine.
+there. Within a whole CI run on an 8-CPU machine the coverage step took
+about 40 minutes, most of it in the four instrumented top-level builds.
 
-The last full run (79 runs, all passing) gave the figures below.
-``split_scope_cycle_sweep`` was added after it and run alone on the same
-default build, and merged with the full run it leaves every figure as it is.
+The last full run (82 runs, all passing) gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -427,8 +424,8 @@ default build, and merged with the full run it leaves every figure as it is.
      - 7/7
      - 4/4
    * - ``abt_ltag_map.v``
-     - 54/54
-     - 27/27
+     - 62/62
+     - 29/29
    * - ``abt_miss_age.v``
      - 8/8
      - 4/4
@@ -484,8 +481,8 @@ default build, and merged with the full run it leaves every figure as it is.
      - 111/111
      - 45/46
    * - Total
-     - 1,739/1,739 (100.0%)
-     - 790/792 (99.7%)
+     - 1,747/1,747 (100.0%)
+     - 792/794 (99.7%)
 
 Two branch arms are not covered. The saturation of ``FAULT_COUNT`` at
 0xFFFF_FFFF needs 2^32 fault responses. In ``abt_xlink``, a ``SYNC`` from the
