@@ -72,7 +72,7 @@ Figures from the top-level testbench against the memory model with 150-cycle lat
 | RTL branch coverage, all tests | 90% | 99.7% (792 of 794) | `make coverage` |
 | Test plan cover points hit | all | 154 of 154, one excluded as unreachable | `make coverage` |
 
-The full-size default build is synthesized with `make synth`. The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net, which the flow buffers at placement. A run takes 35 to 60 minutes on a shared machine, three quarters of it in ABC.
+The full-size default build is synthesized with `make synth`. The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net, which the flow buffers at placement. A run takes 35 to 60 minutes on a shared machine, three quarters of it in ABC. The figures below were taken before the last change to the local tag map allocation, which timed alone at +1,276 ps register to register.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
