@@ -72,11 +72,11 @@ Figures from the top-level testbench against the memory model with 150-cycle lat
 | RTL branch coverage, all tests | 90% | 99.7% (792 of 794) | `make coverage` |
 | Test plan cover points hit | all | 154 of 154, one excluded as unreachable | `make coverage` |
 
-The full-size default build is synthesized with `make synth`. The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net, which the flow buffers at placement. A run takes 35 to 60 minutes on a shared machine, three quarters of it in ABC. The figures below were taken before the last change to the local tag map allocation, which timed alone at +1,276 ps register to register.
+The full-size default build is synthesized with `make synth`. The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net, which the flow buffers at placement. A run takes 35 to 60 minutes on a shared machine, three quarters of it in ABC.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cells, standard cells and macros | | 738,349 | `make synth` |
+| Cells, standard cells and macros | | 739,093 | `make synth` |
 | Flops | | 98,952 | `make synth` |
 | fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
 | Worst setup slack, slow corner, 400 MHz | 0 ps or more | +109 ps, walker step to the VS-cache insertion register | `make synth` |
@@ -89,7 +89,7 @@ Most cells sit in flop arrays that the plan keeps out of SRAM. The eight 32-entr
 | Kind | Item | Reason |
 | --- | --- | --- |
 | open item | CI time | A whole `bash .ci/run` took 58 minutes on an 8-CPU machine, about 40 of them in `make coverage`, which rebuilds the four top-level builds with coverage and runs every test again. CI therefore runs longer than the half-hour aim. Sharing the instrumented builds with `make test` would remove the second pass. |
-| open item | `synth` | The synthesis figures are from before placement. The walker step path (context select, G-cache lookup, insertion and read-queue enables) keeps only +109 ps, which wires will take from. Hold fails at 7,323 endpoints by at most 30.6 ps, all short only by the 50 ps clock uncertainty (with none, every path meets hold), and the flow pads them after clock tree synthesis. |
+| open item | `synth` | The synthesis figures are from before placement. The walker step path (context select, G-cache lookup, insertion and read-queue enables) keeps only +109 ps, which wires will take from. Hold fails by at most 30.6 ps at direct flop-to-flop and flop-to-macro endpoints, all short only by the 50 ps clock uncertainty (with none, every path meets hold), and the flow pads them after clock tree synthesis. |
 | open item | mutants in CI | CI runs the six rows of the units with their own testbench (slice, superpage, walker). The other 24 rows each need a top-level build and take about half an hour together, so they run in `make mutants` outside CI. |
 | open item | tag wait order | When several cores wait for a local tag, freed tags go to the claiming ports in round-robin order rather than claim order, so a core can wait more than one sweep under heavy churn (worst seen 238 cycles, `make test-ltag_map`). No core waits forever. |
 | open item | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
