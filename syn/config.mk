@@ -1,7 +1,9 @@
-# OpenROAD flow configuration for abt_top on ASAP7
+# OpenROAD flow configuration on ASAP7: the whole block for make synth, or
+# one unit (ABT_UNIT) for make pnr
 export PLATFORM = asap7
-export DESIGN_NAME = abt_top
-export DESIGN_NICKNAME ?= aberlour_tlb
+ABT_UNIT ?= abt_top
+export DESIGN_NAME = $(ABT_UNIT)
+export DESIGN_NICKNAME ?= $(ABT_UNIT)
 ABT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export VERILOG_FILES = $(addprefix $(ABT_ROOT)/,$(filter %.v,$(shell cat $(ABT_ROOT)/rtl/abt.f)))
@@ -10,9 +12,10 @@ export VERILOG_DEFINES = -D ABT_FAKERAM
 export SDC_FILE = $(ABT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_SLANG_ARGS = --unroll-limit=100000 -G GSTAGE_EN=$(ABT_GSTAGE_EN) -G XLINK_EN=$(ABT_XLINK_EN)
 ABT_GSTAGE_EN ?= 1
 ABT_XLINK_EN ?= 1
+ABT_TOP_PARAMS = -G GSTAGE_EN=$(ABT_GSTAGE_EN) -G XLINK_EN=$(ABT_XLINK_EN)
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(if $(filter abt_top,$(ABT_UNIT)),$(ABT_TOP_PARAMS))
 
 # Slice arrays map to the one-port 128x64 fakeram macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
@@ -27,9 +30,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
 
+ifeq ($(ABT_UNIT),abt_top)
 # Keep the slice, walker and map hierarchy so ABC maps each unit once
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
+else
+# Unit layouts: hold is repaired with a margin at the fast corner, and
+# the unit's ports are budgeted in the SDC by where they sit in abt_top
+export HOLD_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT = 100
+endif
