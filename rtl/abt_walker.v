@@ -161,6 +161,22 @@ module abt_walker #(
   reg step_start_reg;
   reg [63:0] step_pte_reg;
   reg step_err_reg;
+  reg [`ABT_LTAG_W-1:0] step_ltag_reg;
+  reg [`ABT_VPN_W-1:0] step_vpn_reg;
+  reg step_virt_reg;
+  reg [`ABT_VMID_W-1:0] step_vmid_reg;
+  reg step_smode_reg;
+  reg [`ABT_PPN_W-1:0] step_sppn_reg;
+  reg step_gmode_reg;
+  reg [`ABT_PPN_W-1:2] step_groot_reg;
+  reg step_gstage_reg;
+  reg [1:0] step_vs_level_reg;
+  reg [1:0] step_g_level_reg;
+  reg [`ABT_GPPN_W-1:0] step_g_gpn_reg;
+  reg step_g_final_reg;
+  reg [`ABT_VSPERM_W-1:0] step_vs_perm_reg;
+  reg [`ABT_SIZE_W-1:0] step_vs_size_reg;
+  wire [`ABT_CTX_W-1:0] select_ctx;
   wire step_kill;
   wire step_live;
   wire step_read;
@@ -312,6 +328,44 @@ module abt_walker #(
     end
   end
 
+  // The select stage also copies the chosen context, so that the step stage
+  // and the walk-cache keys start from flops instead of a 16-way select
+  // behind step_ctx_reg. A context is never written in the cycle it is
+  // selected, except by the walk start itself, whose key comes from the
+  // ports.
+  assign select_ctx = take_pr ? pr_ctx : (take_pend ? pend_ctx : ws_ctx);
+
+  always @(posedge clk) begin
+    if (take_pr || take_pend || take_ws) begin
+      step_gstage_reg   <= ctx_gstage_reg[select_ctx];
+      step_vs_level_reg <= ctx_vs_level_reg[select_ctx];
+      step_g_level_reg  <= ctx_g_level_reg[select_ctx];
+      step_g_gpn_reg    <= ctx_g_gpn_reg[select_ctx];
+      step_g_final_reg  <= ctx_g_final_reg[select_ctx];
+      step_vs_perm_reg  <= ctx_vs_perm_reg[select_ctx];
+      step_vs_size_reg  <= ctx_vs_size_reg[select_ctx];
+    end
+    if (take_ws) begin
+      step_ltag_reg  <= ws_ltag;
+      step_vpn_reg   <= ws_vpn;
+      step_virt_reg  <= mr_key[`ABT_KEY_VIRT];
+      step_vmid_reg  <= mr_key[`ABT_KEY_VMID_R];
+      step_smode_reg <= mr_key[`ABT_KEY_SMODE];
+      step_sppn_reg  <= mr_key[`ABT_KEY_SPPN_R];
+      step_gmode_reg <= mr_key[`ABT_KEY_GMODE];
+      step_groot_reg <= key_groot[`ABT_PPN_W-1:2];
+    end else if (take_pr || take_pend) begin
+      step_ltag_reg  <= ctx_ltag_reg[select_ctx];
+      step_vpn_reg   <= ctx_vpn_reg[select_ctx];
+      step_virt_reg  <= ctx_virt_reg[select_ctx];
+      step_vmid_reg  <= ctx_vmid_reg[select_ctx];
+      step_smode_reg <= ctx_smode_reg[select_ctx];
+      step_sppn_reg  <= ctx_sppn_reg[select_ctx];
+      step_gmode_reg <= ctx_gmode_reg[select_ctx];
+      step_groot_reg <= ctx_groot_reg[select_ctx];
+    end
+  end
+
   // Step stage. A mark on the context in this cycle kills the step with all
   // its side effects, and the context goes back to start from its roots.
   assign step_kill = mark_vec[step_ctx_reg];
@@ -323,19 +377,19 @@ module abt_walker #(
       .op_start(step_start_reg | ctx_drop_reg[step_ctx_reg]),
       .pte(step_pte_reg),
       .pte_err(step_err_reg),
-      .vpn(ctx_vpn_reg[step_ctx_reg]),
-      .virt(ctx_virt_reg[step_ctx_reg]),
-      .smode(ctx_smode_reg[step_ctx_reg]),
-      .sppn(ctx_sppn_reg[step_ctx_reg]),
-      .gmode(ctx_gmode_reg[step_ctx_reg]),
-      .groot(ctx_groot_reg[step_ctx_reg]),
-      .gstage(ctx_gstage_reg[step_ctx_reg]),
-      .vs_level(ctx_vs_level_reg[step_ctx_reg]),
-      .g_level(ctx_g_level_reg[step_ctx_reg]),
-      .g_gpn(ctx_g_gpn_reg[step_ctx_reg]),
-      .g_final(ctx_g_final_reg[step_ctx_reg]),
-      .vs_perm(ctx_vs_perm_reg[step_ctx_reg]),
-      .vs_size(ctx_vs_size_reg[step_ctx_reg]),
+      .vpn(step_vpn_reg),
+      .virt(step_virt_reg),
+      .smode(step_smode_reg),
+      .sppn(step_sppn_reg),
+      .gmode(step_gmode_reg),
+      .groot(step_groot_reg),
+      .gstage(step_gstage_reg),
+      .vs_level(step_vs_level_reg),
+      .g_level(step_g_level_reg),
+      .g_gpn(step_g_gpn_reg),
+      .g_final(step_g_final_reg),
+      .vs_perm(step_vs_perm_reg),
+      .vs_size(step_vs_size_reg),
       .vsc_hit(vsc_lk_hit),
       .vsc_level(vsc_lk_level),
       .vsc_ppn(vsc_lk_ppn),
@@ -369,9 +423,9 @@ module abt_walker #(
       .split(step_split)
   );
 
-  assign vsc_lk_ltag = ctx_ltag_reg[step_ctx_reg];
-  assign vsc_lk_vpn  = ctx_vpn_reg[step_ctx_reg][35:0];
-  assign gc_lk_vmid  = ctx_vmid_reg[step_ctx_reg];
+  assign vsc_lk_ltag = step_ltag_reg;
+  assign vsc_lk_vpn  = step_vpn_reg[35:0];
+  assign gc_lk_vmid  = step_vmid_reg;
 
   // PTE read queue, one entry per context at most
   assign read_push   = step_live & step_read;
@@ -437,8 +491,8 @@ module abt_walker #(
       // which keeps the G-cache result off these enables. The fields are
       // only read with out_valid_reg set.
       out_ctx_reg <= step_ctx_reg;
-      out_ltag_reg <= ctx_ltag_reg[step_ctx_reg];
-      out_vpn_reg <= ctx_vpn_reg[step_ctx_reg];
+      out_ltag_reg <= step_ltag_reg;
+      out_vpn_reg <= step_vpn_reg;
       out_fault_reg <= step_fault;
       out_implicit_reg <= step_implicit;
       out_gpa_reg <= step_gpa;
@@ -483,14 +537,14 @@ module abt_walker #(
 
   always @(posedge clk) begin
     if (step_live & step_vsc_ins) begin
-      vsc_ins_ltag_reg  <= ctx_ltag_reg[step_ctx_reg];
+      vsc_ins_ltag_reg  <= step_ltag_reg;
       vsc_ins_level_reg <= step_vsc_ins_level;
-      vsc_ins_vpn_reg   <= ctx_vpn_reg[step_ctx_reg][35:0];
+      vsc_ins_vpn_reg   <= step_vpn_reg[35:0];
       vsc_ins_ppn_reg   <= step_vsc_ins_ppn;
     end
     if (step_live & step_gc_ins) begin
-      gc_ins_ltag_reg <= ctx_ltag_reg[step_ctx_reg];
-      gc_ins_vmid_reg <= ctx_vmid_reg[step_ctx_reg];
+      gc_ins_ltag_reg <= step_ltag_reg;
+      gc_ins_vmid_reg <= step_vmid_reg;
       gc_ins_gpn_reg  <= step_gc_ins_gpn;
       gc_ins_size_reg <= step_gc_ins_size;
       gc_ins_ppn_reg  <= step_gc_ins_ppn;

@@ -164,18 +164,16 @@ if {$design == "abt_walk_cache_vs"} {
 }
 split_cycle abt_walker {wd_valid wd_fill} abt_miss_table {wd_valid wd_fill} 1500
 
-# Walk cache lookups are answered in the step cycle. The walker selects the
-# context and forms the key, the cache searches its 64 entries, and the
-# walker's step logic uses the result. These are the tightest paths of the
-# block (60 ps before placement through the G cache).
-split_cycle abt_walker {gc_lk_vmid* gc_lk_gpn*} abt_walk_cache_g {lk_vmid* lk_gpn*} 990
-split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1860
-split_cycle abt_walk_cache_g {lk_size* lk_ppn*} abt_walker {gc_lk_size* gc_lk_ppn*} 2000
-split_cycle abt_walker {vsc_lk_ltag*} abt_walk_cache_vs {lk_ltag*} 1060
-split_cycle abt_walker {vsc_lk_vpn*} abt_walk_cache_vs {lk_vpn*} 900
-split_cycle abt_walk_cache_vs {lk_hit} abt_walker {vsc_lk_hit} 1770
-split_cycle abt_walk_cache_vs {lk_level*} abt_walker {vsc_lk_level*} 1820
-split_cycle abt_walk_cache_vs {lk_ppn*} abt_walker {vsc_lk_ppn*} 2120
+# Walk cache lookups are answered in the step cycle. The key comes from the
+# walker's step registers (the G-stage page number through the step logic),
+# the cache searches its 64 entries, and the walker's step logic uses the
+# result.
+split_cycle abt_walker {gc_lk_vmid* gc_lk_gpn*} abt_walk_cache_g {lk_vmid* lk_gpn*} 820
+split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1870
+split_cycle abt_walk_cache_g {lk_size* lk_ppn*} abt_walker {gc_lk_size* gc_lk_ppn*} 1950
+split_cycle abt_walker {vsc_lk_ltag* vsc_lk_vpn*} abt_walk_cache_vs {lk_ltag* lk_vpn*} 300
+split_cycle abt_walk_cache_vs {lk_hit lk_level*} abt_walker {vsc_lk_hit vsc_lk_level*} 1500
+split_cycle abt_walk_cache_vs {lk_ppn*} abt_walker {vsc_lk_ppn*} 1900
 
 # Insertions come from walker flops, and the caches compare them with every
 # entry before the write.
