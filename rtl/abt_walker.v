@@ -210,6 +210,7 @@ module abt_walker #(
   reg out_valid_reg;
   reg [`ABT_CTX_W-1:0] out_ctx_reg;
   reg [`ABT_LTAG_W-1:0] out_ltag_reg;
+  reg [`ABT_NLTAG-1:0] out_ltag_select_reg;
   reg [`ABT_VPN_W-1:0] out_vpn_reg;
   reg [`ABT_FAULT_W-1:0] out_fault_reg;
   reg out_implicit_reg;
@@ -448,8 +449,10 @@ module abt_walker #(
 
   // Output register. Held results go first, then a result straight from the
   // step stage. The report leaves only in a cycle where its fill can go too.
-  assign out_mark = rs_valid & rs_mask[out_ltag_reg];
-  assign out_fill_need = out_fault_reg == `ABT_FAULT_NONE && ltag_active[out_ltag_reg];
+  // The output tag is also kept one-hot, so that the mark and active masks
+  // reach out_fire through an AND-OR tree rather than a 32-way select.
+  assign out_mark = rs_valid & |(rs_mask & out_ltag_select_reg);
+  assign out_fill_need = out_fault_reg == `ABT_FAULT_NONE && |(ltag_active & out_ltag_select_reg);
   assign out_fire = rst_n & out_valid_reg & ~out_mark & (~out_fill_need | fill_ready[out_vpn_reg[`ABT_SLICE_W-1:0]]);
   assign out_free = ~out_valid_reg | out_fire | out_mark;
   assign done_ready = done_vec & ~mark_vec;
@@ -480,6 +483,7 @@ module abt_walker #(
     if (load_done) begin
       out_ctx_reg <= done_ctx;
       out_ltag_reg <= ctx_ltag_reg[done_ctx];
+      out_ltag_select_reg <= {{(`ABT_NLTAG - 1) {1'b0}}, 1'b1} << ctx_ltag_reg[done_ctx];
       out_vpn_reg <= ctx_vpn_reg[done_ctx];
       out_fault_reg <= ctx_fault_reg[done_ctx];
       out_implicit_reg <= ctx_implicit_reg[done_ctx];
@@ -492,6 +496,7 @@ module abt_walker #(
       // only read with out_valid_reg set.
       out_ctx_reg <= step_ctx_reg;
       out_ltag_reg <= step_ltag_reg;
+      out_ltag_select_reg <= {{(`ABT_NLTAG - 1) {1'b0}}, 1'b1} << step_ltag_reg;
       out_vpn_reg <= step_vpn_reg;
       out_fault_reg <= step_fault;
       out_implicit_reg <= step_implicit;
