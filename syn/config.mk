@@ -37,7 +37,7 @@ ABT_UTILIZATION_abt_core_port = 8
 ABT_UTILIZATION_abt_xbar = 12
 ABT_UTILIZATION_abt_cmd_regs = 7
 ABT_UTILIZATION_abt_ltag_map = 12
-ABT_UTILIZATION_abt_shootdown = 2
+ABT_UTILIZATION_abt_shootdown = 4
 export CORE_UTILIZATION ?= $(or $(ABT_UTILIZATION_$(ABT_UNIT)),40)
 export PLACE_DENSITY ?= 0.55
 
@@ -53,9 +53,11 @@ ifeq ($(ABT_UNIT),abt_top)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
 else
-# Unit layouts: hold is repaired with a margin at the fast corner, and
-# the unit's ports are budgeted in the SDC by where they sit in abt_top
-export HOLD_SLACK_MARGIN ?= 20
+# Unit layouts: hold is repaired with a small margin at the fast corner,
+# and the unit's ports are budgeted in the SDC by where they sit in
+# abt_top. A larger margin makes the resizer pad every direct flop-to-flop
+# path and run out of its buffer allowance in the flop-heavy units.
+export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 export POST_FINAL_REPORT_TCL = $(ABT_ROOT)/syn/pnr_signoff.tcl

@@ -12,6 +12,13 @@ set clk_uncertainty 50
 create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty $clk_uncertainty [get_clocks core_clock]
 
+# A unit is timed with its clock tree built, so the skew inside it is in the
+# timing, and its hold uncertainty only covers the skew between unit trees,
+# which the block's clock tree must keep within 20 ps.
+if {$design != "abt_top"} {
+  set_clock_uncertainty -hold 20 [get_clocks core_clock]
+}
+
 # A unit's ports are timed against the clock as it reaches the unit's own
 # flops (the first register's clock pin), because the block's clock tree
 # gives every unit the same insertion delay. The whole block is timed
@@ -46,12 +53,12 @@ proc budget {ports dir max min} {
 # Split the cycle at one time on a net between two units. The driving unit
 # must deliver by then and the receiving unit has the rest, so that the two
 # together never take more than the cycle. For hold, the driving unit's
-# minimum of 0 ps plus the 50 ps uncertainty guarantees the 50 ps that the
-# receiving unit assumes.
+# minimum of 30 ps plus the 20 ps hold uncertainty guarantees the 50 ps that
+# the receiving unit assumes.
 proc split_cycle {from from_ports to to_ports time} {
   global design clk_period clk_uncertainty
   if {$design == $from} {
-    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 0
+    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 30
   }
   if {$design == $to} {
     budget $to_ports in $time 50
@@ -71,7 +78,7 @@ if {$design == "abt_top"} {
   # Unit ports meet at mid-cycle unless a split below says otherwise. Ports
   # that are block ports, and the reset, keep the block budget.
   budget $inputs in 1225 50
-  budget $outputs out 1225 0
+  budget $outputs out 1225 30
   budget rst_n in 600 50
 }
 if {$design == "abt_core_port"} {
@@ -111,16 +118,18 @@ if {$design != "abt_top"} {
 # The splits below follow the worst path through each net in a timing run of
 # the synthesized units stitched as in abt_top (before placement). Where a
 # path crosses several units, each unit gets a share of the slack in
-# proportion to its own delay on that path.
+# proportion to its own delay on that path. The lookup request splits were
+# then moved 30 ps toward the crossbar, which came out short in its first
+# layout while the core port had that much to spare.
 
 # Lookup request path. The core port decodes the request (block input at
 # 600 ps), the crossbar arbitrates per slice and selects the payload, and the
 # slice drives the SRAM address, all in the accept cycle. A pending walk
 # response also stalls the request through the miss table's restart cancel,
 # which sets the port's share.
-split_cycle abt_core_port {lk_valid lk_vpn* lk_ltag* lk_id*} abt_xbar {lk_valid* lk_vpn* lk_ltag* lk_id*} 1040
+split_cycle abt_core_port {lk_valid lk_vpn* lk_ltag* lk_id*} abt_xbar {lk_valid* lk_vpn* lk_ltag* lk_id*} 1010
 split_cycle abt_xbar {lk_grant*} abt_core_port {lk_grant} 1610
-split_cycle abt_xbar {sl_lk_* sl_scr_grant*} abt_slice {lk_valid lk_core* lk_id* lk_vpn* lk_ltag* scr_grant} 1580
+split_cycle abt_xbar {sl_lk_* sl_scr_grant*} abt_slice {lk_valid lk_core* lk_id* lk_vpn* lk_ltag* scr_grant} 1600
 split_cycle abt_xbar {sl_mnt_grant*} abt_slice {mnt_grant} 800
 split_cycle abt_slice {mnt_req} abt_xbar {mnt_req*} 500
 split_cycle abt_scrubber {scr_req*} abt_xbar {scr_req*} 600
@@ -139,7 +148,7 @@ if {$design == "abt_core_port"} {
 # response stalls the core port's next accept.
 split_cycle abt_shootdown {rs_valid rs_mask*} abt_miss_table {rs_valid rs_mask*} 340
 split_cycle abt_shootdown {rs_valid rs_mask*} abt_walker {rs_valid rs_mask*} 340
-split_cycle abt_miss_table {wr_valid*} abt_core_port {wr_valid} 860
+split_cycle abt_miss_table {wr_valid*} abt_core_port {wr_valid} 830
 split_cycle abt_core_port {wr_ack} abt_miss_table {wr_ack*} 1900
 
 # Retirement. A mark from the engine reaches the map's active mask, which
