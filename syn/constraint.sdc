@@ -37,16 +37,16 @@ proc budget {ports dir max min} {
   if {[llength $ports] == 0} {
     return
   }
-  set reference {}
-  if {$io_reference != ""} {
-    set reference [list -reference_pin $io_reference]
-  }
-  if {$dir == "in"} {
-    set_input_delay -max $max -clock core_clock {*}$reference $ports
-    set_input_delay -min $min -clock core_clock {*}$reference $ports
-  } else {
-    set_output_delay -max $max -clock core_clock {*}$reference $ports
-    set_output_delay -min $min -clock core_clock {*}$reference $ports
+  foreach {bound delay} [list -max $max -min $min] {
+    if {$io_reference == "" && $dir == "in"} {
+      set_input_delay $bound $delay -clock core_clock $ports
+    } elseif {$io_reference == ""} {
+      set_output_delay $bound $delay -clock core_clock $ports
+    } elseif {$dir == "in"} {
+      set_input_delay $bound $delay -clock core_clock -reference_pin $io_reference $ports
+    } else {
+      set_output_delay $bound $delay -clock core_clock -reference_pin $io_reference $ports
+    }
   }
 }
 
