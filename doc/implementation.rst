@@ -1,0 +1,239 @@
+Aberlour-TLB implementation
+===========================
+
+The block is about 740,000 cells on ASAP7, most of them in the flop arrays
+of the slices, the miss table and the walk caches. One layout of that size
+cannot be routed on our build machines, so we lay it out unit by unit with
+the stock OpenROAD flow, from one flow configuration (``syn/config.mk``) and
+one constraint file (``syn/constraint.sdc``). The whole block is still
+synthesized and timed before placement by ``make synth``.
+
+Units
+-----
+
+``abt_top`` instantiates each unit module on its own, and we lay out each
+module alone (``ABT_UNIT`` selects it as the flow's design). Groups such as
+the walker with its two walk caches would need a wrapper that exists only for
+layout and repeats the top-level wiring, and the biggest groups would not fit
+in memory. Instead, every port between two units gets a share of the cycle
+in the constraints (see Budgets below), so a unit that meets its own
+constraints meets its part of every path that crosses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 12 28
+
+   * - Unit
+     - Contents
+     - Cells
+     - Layout
+   * - ``abt_slice``
+     - one slice: 16 fakeram7_128x64 macros, superpage array, pipeline
+     - 51,694
+     - full size
+   * - ``abt_miss_table``
+     - miss table and walk scheduler
+     - 114,890
+     - reduced: 4 IDs per core, 8 walk contexts (57,099 cells)
+   * - ``abt_walker``
+     - walk contexts and step pipeline
+     - 42,271
+     - full size
+   * - ``abt_walk_cache_g``
+     - G-stage walk cache, 64 entries
+     - 42,197
+     - full size
+   * - ``abt_walk_cache_vs``
+     - VS-stage walk cache, 64 entries
+     - 34,949
+     - full size
+   * - ``abt_ltag_map``
+     - local tag map
+     - 28,624
+     - full size, die set by its 2,887 pins
+   * - ``abt_cmd_regs``
+     - command queue, shadows, fault records
+     - 16,288
+     - full size, die set by its 2,647 pins
+   * - ``abt_pte_port``
+     - AXI4 PTE fetch port
+     - 5,079
+     - full size
+   * - ``abt_shootdown``
+     - invalidation engine
+     - 3,685
+     - full size, die set by its 2,458 pins
+   * - ``abt_xbar``
+     - lookup crossbar
+     - 2,847
+     - full size, die set by its 819 pins
+   * - ``abt_core_port``
+     - one core port
+     - 2,831
+     - full size, die set by its 1,121 pins
+   * - ``abt_xlink``
+     - cross-cluster link
+     - 2,556
+     - full size
+   * - ``abt_scrubber``
+     - background scrubber
+     - 613
+     - full size
+
+Cell counts are from the flow's synthesis of each unit alone. The slice and
+the core port are instantiated eight times in the block, and the glue logic
+of ``abt_top`` (the result routing from the slices to the core ports and a
+few ORs) belongs to no unit, so it is timed only by ``make synth``.
+
+The miss table is the one unit that does not fit. At 115,000 cells it needs
+far more memory than the machine has (a 60,000-cell layout takes about
+18 GB), so ``syn/config.mk`` lays it out with ``ABT_NID`` at 4 and
+``ABT_NCTX`` at 8, set as defines through ``VERILOG_DEFINES``. That keeps every
+structure of the table and halves its entry and context searches, so its
+timing is somewhat optimistic against the full size. Units with many ports
+for their logic get a die sized by the pin count rather than by the logic,
+so that the router can reach every pin.
+
+Budgets
+-------
+
+A port between two units is split at one time in the cycle, the same for
+both units. The driving unit gets an output delay that makes it deliver by
+that time, and the receiving unit an input delay of that time, so the two
+together never take more than the 2,500 ps cycle less the 50 ps uncertainty.
+Block ports keep the block's budget of 600 ps outside the block in each
+direction, and a port with a flop close behind it on at least one side meets
+the other unit at mid-cycle (1,225 ps).
+
+The split times come from a timing run of the synthesized units stitched
+together as in ``abt_top``, before placement. Where a path crosses several
+units, each unit gets a share of that path's slack in proportion to its own
+delay on it. For example, the lookup path starts at the core request (600 ps
+after the clock), leaves the core port for the crossbar at 1,010 ps and
+reaches the slice at 1,600 ps, which leaves the slice 850 ps to the SRAM
+address. Each split in ``syn/constraint.sdc`` carries its reason.
+
+Unit ports are timed against the clock as it reaches the unit's own flops
+(the first register's clock pin), because the block's clock tree gives every
+unit the same insertion delay. A unit is timed with its own clock tree built,
+so the skew inside it is computed, and its hold uncertainty (20 ps) covers
+only the skew between the trees of two units. The block's clock tree must
+keep that skew within 20 ps. The minimum delays are 50 ps on inputs and
+30 ps on outputs, and the 20 ps hold uncertainty on the output side
+guarantees the input side's 50 ps. The whole block keeps the 50 ps
+uncertainty for both checks in ``make synth``, where the clock is ideal.
+
+There is one timing exception. An output that another unit reads and that
+is gated by the reset can change late only in the cycle the reset asserts,
+and every flop it reaches is reset in that cycle (or holds data that a reset
+valid bit qualifies), so the path from ``rst_n`` to such an output is false.
+Outputs of the block stay timed from the reset, because the link partner is
+not reset with the block.
+
+Paths that cross several units in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four paths set most splits. Their slack in the stitched run before placement
+was:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Path
+     - Slack
+     - Units
+   * - walker context select, G-cache search, walker step
+     - 60 ps
+     - walker, G cache
+   * - restart mark, miss table response cancel, core port stall, crossbar,
+       slice SRAM address
+     - 236 ps
+     - shootdown, miss table, core port, crossbar, slice
+   * - restart mark, tag map active mask, walker split report, engine
+       retirement, tag map retire mask, VS-cache clear
+     - 253 ps
+     - shootdown, tag map, walker, tag map, VS cache
+   * - walker context select, VS-cache search, walker step
+     - 259 ps
+     - walker, VS cache
+
+The first and the last are fixed in the walker. Its select stage now copies
+the chosen context into step registers, so both cache keys leave flops, and
+the G-cache path gained about 430 ps. The walk takes the same cycles, because
+no context is written in the cycle it is selected except by the walk start,
+whose key the copy takes from the ports. The walker also keeps its output
+tag one-hot, which turns the mark and active checks on the retirement path
+into an AND-OR tree. The other two paths still cross four or five units in
+one cycle with a few tens of picoseconds for each.
+
+Running a layout
+----------------
+
+``make pnr`` lays out every unit in turn, largest first, each in its own work
+folder under ``$(BUILD)/pnr`` (or ``PNR_DIR``), and ``make pnr-<unit>`` lays
+out one. ``PNR_CORES`` sets the flow's thread count (6 by default). Each run
+ends with ``syn/pnr_check.py``, which reads the unit's reports and fails on a
+missing report, a missing figure or a line it cannot parse, on negative setup
+or hold slack at either corner, on any unrouted net and on any detailed-route
+violation. A hook in the flow's final report step writes the per-corner
+figures, because the flow's own reports give the worst slack over both corners
+only. ``make pnr-check`` prints the figures of every unit laid out so far.
+
+Gate-level checks
+-----------------
+
+Both checks run on the netlist that ``make synth`` leaves (default build,
+full size).
+
+``make gate-reset`` starts the netlist from X in Icarus with the PDK's cell
+models (the ``*RVT*.v`` and ``empty.v`` files) and our fakeram model. It
+holds reset for four cycles with every valid and ready input idle and every
+payload input at X, and checks in each cycle of reset and for 16 cycles after
+it that every valid, ready, link and interrupt output and the fixed AXI fields
+are known. ``dv/gate/reset_check.sh`` fails on any X, on a control output
+that is active during reset, and on a run without its verdict.
+
+``make gate-test`` runs one top-level test (``smoke`` unless ``GATE_TEST``
+says otherwise) on the netlist in Verilator, with the top-level testbench
+unchanged. Verilator cannot read the PDK's flop models, which are UDP tables,
+so ``dv/gate/abt_gate_cells.v`` stands in for the flops that synthesis uses.
+The SVA checkers are left out because they bind to RTL signals.
+
+Results
+-------
+
+Figures of ``make pnr-<unit>`` with the current flow configuration and
+constraints, as ``syn/pnr_check.py`` prints them. Slack is the worst over
+all paths at the slow (WC) and fast (BC) corners after detailed routing and
+extraction, cells exclude fillers and taps, and time and memory are the
+whole flow's on an 8-core machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 9 9 9 9 7 9 8 8 5
+
+   * - Unit
+     - Cells
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Hours
+     - Peak GB
+     - Pass
+   * - ``abt_xlink``
+     - 2,685
+     - 120.8
+     - 303.8
+     - 43.5
+     - 30.3
+     - 0
+     - 0
+     - 0.26
+     - 2.6
+     - yes
+
+The other units have not yet been laid out with this configuration.
