@@ -8,9 +8,12 @@ GATE_TEST ?= smoke
 
 gate: gate-reset gate-test
 
+$(GATE_NETLIST):
+	@echo "gate: no netlist $@, run make synth first"
+	@exit 1
+
 # Reset from X in Icarus with the PDK's cell models
-gate-reset:
-	@test -f $(GATE_NETLIST) || { echo "gate-reset: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+gate-reset: $(GATE_NETLIST)
 	bash dv/gate/reset_check.sh $(GATE_DIR)/reset $(GATE_NETLIST) \
 	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v dv/models/fakeram7_128x64.v
 
@@ -18,7 +21,6 @@ gate-reset:
 # UDP tables, which Verilator cannot read, so a two-state flop model stands
 # in. The RTL checkers are left out because they bind to RTL signals.
 $(GATE_DIR)/tb/Vabt_tb: $(GATE_NETLIST) $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c dv/gate/abt_gate_cells.v
-	@test -f $(GATE_NETLIST) || { echo "gate-test: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(GATE_DIR)/tb
 	$(VERILATOR) $(TB_VFLAGS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLINK_EN=1 \
 	  --Mdir $(GATE_DIR)/tb -o Vabt_tb $(GATE_NETLIST) \
