@@ -1,8 +1,8 @@
 # Layout unit by unit with the OpenROAD flow, largest unit first
 PNR_DIR ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= 6
-PNR_UNITS := abt_slice abt_miss_table abt_walker abt_cmd_regs abt_shootdown abt_ltag_map \
-  abt_walk_cache_g abt_walk_cache_vs abt_xlink abt_core_port abt_pte_port abt_xbar abt_scrubber
+PNR_UNITS := abt_miss_table abt_slice abt_walker abt_walk_cache_g abt_walk_cache_vs abt_ltag_map \
+  abt_cmd_regs abt_pte_port abt_shootdown abt_xbar abt_core_port abt_xlink abt_scrubber
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk ABT_UNIT=$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES)
 
