@@ -974,6 +974,39 @@ does not start a command that covers the context of a protected walk until
 that walk has answered its misses. The acknowledge bounds count from the
 start, so they still hold, but the accept of such a command waits.
 
+Scrubber sweeps
+~~~~~~~~~~~~~~~
+
+A retired local tag becomes FREE again only after a scrubber sweep that
+started after its retirement has finished, so a lookup that waits for a tag
+(with ``s_core_req_ready`` low) waits for at least the rest of one sweep. A
+sweep starts in cycle *s*, in which the scrubber is idle and the tag map
+reports a retired tag that no finished sweep has covered. It reads each of
+the 128 sets of every slice once, one set in each slot that the slice gives
+to the scrubber, and it ends with ``sweep_done`` in cycle *s* + *T*. A tag
+retired after cycle *s* waits for the next sweep, which can start in cycle
+*s* + *T* + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Traffic during the sweep
+     - *T* (cycles)
+   * - None (idle sweep)
+     - 130
+   * - A port waits for a tag for the whole sweep (urgent sweep), and every
+       slice has a lookup to take in every cycle, with no fills or probes
+     - 258
+
+An ordinary sweep takes only the slots that no lookup, fill or probe wants,
+so under lookup load its time has no bound. An urgent sweep takes at least
+every other slot of each slice from the lookups, whatever their load. Fill
+and probe slots go ahead of it, and each one can delay it by a cycle, so an
+urgent sweep ends within 258 cycles plus the number of fill and probe slots
+of the busiest slice during the sweep. The testbench takes *s* and *s* + *T*
+from the scrubber (``u_scrubber``, ``sweep_need`` and ``sweep_done``).
+
 PTE fetch port
 --------------
 
