@@ -365,17 +365,33 @@ Scrubber
 ~~~~~~~~
 
 The scrubber is idle until the map reports RETIRED tags that need a sweep. A
-sweep snapshots them as its mask and walks sets 0 to 127 in every slice, with
-a set counter per slice. In each granted slot the slice reads the set and
-clears the valid bit of every way whose tag is in the mask, except a way that
-a fill wrote after the scrub read. Superpage and walk-cache entries of
-retiring tags are cleared by mask in the retirement cycle, so the sweep only
-deals with the SRAM ways. When all eight slices are through, the mask goes
-back to the map.
+sweep snapshots them as its mask and walks sets 0 to 127 in every slice. Each
+slice has its own set counter, which steps on every scrub grant, so
+back-to-back scrub slots read consecutive sets and no set is read twice. The
+counter is a flop and the grant only selects it onto the SRAM address, as it
+does the lookup set. In the granted slot the slice reads the set, in the next
+cycle it clears the valid bit of every way whose tag is in the mask, and in
+the cycle after that it raises ``scr_done``. The sweep ends when every slice
+has been granted all 128 sets and the last ``scr_done`` is back, because only
+then has the last clear landed, and the mask goes back to the map.
+Superpage and walk-cache entries of retiring tags are cleared by mask in the
+retirement cycle, so the sweep only deals with the SRAM ways.
 
-When no tag is FREE and a port waits, the sweep becomes urgent and takes every
-other slot of each slice, so it finishes in about 256 cycles whatever the
-lookup load.
+A fill reads its set, compares, and writes in a later slot, so a scrub slot
+can fall in between. For example, a fill reads set 9 in cycle 10, the
+scrubber gets the slot of cycle 11 while the fill compares, and its clear of
+set 9 lands in cycle 12 together with the fill write. The write wins for its
+own way, because the scrub read the old contents. A fill makes its way valid
+only if its tag is still ACTIVE in the write cycle, so a fill whose tag
+retired after its compare leaves the way invalid and cannot revive a way that
+a scrub has cleared. The tags in a sweep's mask were RETIRED before the sweep
+started, so every fill of them that a sweep can miss writes an invalid way.
+
+An idle sweep reads one set a cycle. When no tag is FREE and a port waits,
+the sweep becomes urgent and takes every other slot of each slice, so it
+reads a set every two cycles whatever the lookup load. Fill and probe slots
+still go first. The sweep times are given in the interface specification
+(Invalidation, Scrubber sweeps).
 
 Invalidation
 ------------

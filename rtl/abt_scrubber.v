@@ -1,10 +1,10 @@
 `include "abt_defs.vh"
 
 // Background sweep of every set in every slice for the RETIRED local tags.
-// A sweep starts when the map reports tags that need one, snapshots them as
-// its mask, and walks a set counter per slice from 0 to 127 as the slices
-// report each set done. When all eight are through, sweep_done returns the
-// mask to the map.
+// A sweep starts when the map reports tags that need one and snapshots them
+// as its mask. Each slice has a set counter that steps on every scrub grant,
+// so consecutive scrub slots read consecutive sets. The sweep is done when
+// every slice has been granted all 128 sets and the last clear has landed.
 module abt_scrubber (
     input wire clk,
     input wire rst_n,
@@ -17,6 +17,7 @@ module abt_scrubber (
 
     // slices
     output wire [`ABT_NSLICE-1:0] scr_req,
+    input wire [`ABT_NSLICE-1:0] scr_grant,
     output wire [`ABT_NSLICE*`ABT_SET_W-1:0] scr_set,
     output wire [`ABT_NLTAG-1:0] scr_mask,
     output wire scr_urgent,
@@ -28,14 +29,12 @@ module abt_scrubber (
   localparam integer SET_W = `ABT_SET_W;
 
   // The set counter runs one past the last set, and its top bit marks a
-  // slice that has finished.
+  // slice that has been granted every set.
   localparam integer COUNT_W = SET_W + 1;
 
-  // A slice reports scr_done two cycles after it took the set, and the set
-  // stays on scr_set until then, so it may be taken up to twice more. The
-  // counter counts one done and then ignores the next two, which belong to
-  // those repeated reads of the same set.
-  localparam [1:0] DONE_DELAY = 2'd2;
+  // A slice reports scr_done two cycles after the grant, so at most two
+  // scrubs of one slice are in flight.
+  localparam integer FLIGHT_W = 2;
 
   reg busy_reg;
   reg [NTAG-1:0] mask_reg;
@@ -62,29 +61,35 @@ module abt_scrubber (
     end
   end
 
-  // Set counter per slice
+  // Set counter and scrubs in flight per slice. The grant arrives late from
+  // the crossbar, so it only selects between values worked out beforehand.
   generate
     for (s = 0; s < NSLICE; s = s + 1) begin : g_slice
-      reg [COUNT_W-1:0] count_reg;
-      reg [1:0] skip_reg;
-      wire take;
+      reg  [ COUNT_W-1:0] count_reg;
+      reg  [FLIGHT_W-1:0] flight_reg;
+      wire [ COUNT_W-1:0] count_step;
+      wire [FLIGHT_W-1:0] flight_left;
+      wire [FLIGHT_W-1:0] flight_step;
 
-      assign take = busy_reg & scr_done[s] & slice_left[s] & (skip_reg == 2'd0);
+      assign count_step  = count_reg + 1'b1;
+      assign flight_left = flight_reg - {{(FLIGHT_W - 1) {1'b0}}, scr_done[s]};
+      assign flight_step = flight_left + 1'b1;
 
       always @(posedge clk) begin
         if (!rst_n || start) begin
-          count_reg <= {COUNT_W{1'b0}};
-          skip_reg  <= DONE_DELAY;
-        end else if (take) begin
-          count_reg <= count_reg + 1'b1;
-          skip_reg  <= DONE_DELAY;
-        end else if (skip_reg != 2'd0) begin
-          skip_reg <= skip_reg - 2'd1;
+          count_reg  <= {COUNT_W{1'b0}};
+          flight_reg <= {FLIGHT_W{1'b0}};
+        end else if (scr_grant[s]) begin
+          count_reg  <= count_step;
+          flight_reg <= flight_step;
+        end else begin
+          flight_reg <= flight_left;
         end
       end
 
-      assign slice_left[s] = ~count_reg[SET_W];
-      assign scr_req[s] = rst_n & busy_reg & slice_left[s];
+      // A slice is through in the cycle its last scr_done arrives
+      assign slice_left[s] = ~count_reg[SET_W] | (flight_left != {FLIGHT_W{1'b0}});
+      assign scr_req[s] = rst_n & busy_reg & ~count_reg[SET_W];
       assign scr_set[s*SET_W+:SET_W] = count_reg[SET_W-1:0];
     end
   endgenerate

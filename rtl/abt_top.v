@@ -696,6 +696,7 @@ module abt_top #(
       .sweep_done(sweep_done),
       .sweep_mask(sweep_mask),
       .scr_req(scr_req),
+      .scr_grant(sl_scr_grant),
       .scr_set(scr_set),
       .scr_mask(scr_mask),
       .scr_urgent(scr_urgent),

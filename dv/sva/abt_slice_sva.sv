@@ -9,6 +9,7 @@ module abt_slice_sva (
     input wire mnt_req,
     input wire mnt_grant,
     input wire scr_grant,
+    input wire [`ABT_NLTAG-1:0] scr_mask,
     input wire scr_done,
     input wire res_valid,
     input wire fill_valid,
@@ -202,6 +203,37 @@ module abt_slice_sva (
       fill_way_reg
   ))])
   else $error("slice: scrub cleared a way written after its read");
+
+  // A scrub clears every valid way of a masked tag in the set it read, except
+  // the way a fill under an active tag writes in the clear cycle.
+  logic [`ABT_NLTAG-1:0] scrub_mask_q;
+  logic scrub_check_q;
+  logic [`ABT_SET_W-1:0] scrub_set_q;
+  logic [NWAY-1:0] scrub_ways_q;
+  wire [NWAY-1:0] scrub_masked;
+  wire [NWAY-1:0] scrub_spared;
+
+  genvar way;
+  generate
+    for (way = 0; way < NWAY; way = way + 1) begin : g_scrub
+      wire [KEY_W-1:0] key = ram_rdata[way*ENT_W+:KEY_W];
+
+      assign scrub_masked[way] = look_valid[way] && scrub_mask_q[key[`ABT_ENT_LTAG_R]];
+      assign scrub_spared[way] = fill_write && ram_write_keep && ram_set == s1_set_reg &&
+          fill_way_reg == way;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (scr_grant) scrub_mask_q <= scr_mask;
+    scrub_check_q <= s1_scrub_reg && !flush_all;
+    scrub_set_q   <= s1_set_reg;
+    scrub_ways_q  <= scrub_masked & ~scrub_spared;
+  end
+
+  a_scrub_clears :
+  assert property (scrub_check_q |-> (array_valid[int'(scrub_set_q)*NWAY+:NWAY] & scrub_ways_q) == '0)
+  else $error("slice: scrub left a masked way valid in set %0d", scrub_set_q);
 
   // Holders
   a_hold_lookup :

@@ -189,6 +189,25 @@ module tb_slice #(
   bit [31:0] race_mask;
   bit granted_last;
 
+  // Directed scrub slots: one between a fill's compare and its write, and one
+  // in the cycle a probe is accepted
+  int between_hold;
+  int between_delay;
+  int between_own;
+  int between_left;
+  bit [6:0] between_set;
+  bit [31:0] between_mask;
+  longint between_scrub_at;
+  int behind_set;
+  bit [31:0] behind_mask;
+  longint last_sweep_grant;
+  bit [6:0] last_sweep_set;
+  int cov_scrub_consecutive;
+  int cov_between_same;
+  int cov_between_before;
+  int cov_between_dropped;
+  int cov_probe_behind;
+
   function automatic void fail(string why);
     if (failures.size() < 20) $display("[%0d] error: %s", cycle, why);
     failures.push_back(why);
@@ -389,6 +408,8 @@ module tb_slice #(
     bit do_scrub = 1'b0;
     bit do_lookup = 1'b0;
     bit sweep_scrub = 1'b0;
+    int directed_set = -1;
+    bit [31:0] directed_mask = '0;
     int t;
 
     lk_valid   = 1'b0;
@@ -399,6 +420,11 @@ module tb_slice #(
     flush_all  = 1'b0;
 
     // tag events first, so that a same-cycle fill sees the new state
+    if (between_hold >= 0 && between_left < 0 && dut.fill_compare && dut.maint_set == between_set)
+    begin
+      between_left = 0;
+      if (between_own >= 0) retire_tag(between_own);
+    end
     if (chance(knobs.flush)) begin
       flush_all = 1'b1;
       for (t = 0; t < NLTAG; t++) begin
@@ -432,12 +458,24 @@ module tb_slice #(
     end
 
     // slot
-    if (mnt_req && chance(knobs.withhold)) cov_withheld++;
+    if (mnt_req && (chance(knobs.withhold) || (between_left >= 1 && between_left <= between_hold)))
+      cov_withheld++;
     else mnt_grant = mnt_req;
     slot_free = !mnt_grant;
 
     if (slot_free) begin
-      if (race_mask != '0 && granted_last && !mnt_req) begin
+      if (between_left >= 0 && between_left == between_delay && between_scrub_at < 0) begin
+        do_scrub = 1'b1;
+        directed_set = int'(between_set);
+        directed_mask = between_mask;
+        between_scrub_at = cycle;
+      end else if (behind_set >= 0 && probe_shown == null && probe_todo.size() != 0 && prb_ready)
+      begin
+        do_scrub = 1'b1;
+        directed_set = behind_set;
+        directed_mask = behind_mask;
+        behind_set = -1;
+      end else if (race_mask != '0 && granted_last && !mnt_req) begin
         do_scrub = 1'b1;
       end else if (sweep_on && sweep_next < NSET && knobs.urgent != 0 && urgent_turn) begin
         do_scrub = 1'b1;
@@ -453,6 +491,7 @@ module tb_slice #(
       urgent_turn = !urgent_turn;
     end
     granted_last = mnt_grant;
+    if (between_left >= 0) between_left++;
 
     if (do_scrub) begin
       scr_grant = 1'b1;
@@ -460,6 +499,13 @@ module tb_slice #(
         scr_set  = 7'(sweep_next);
         scr_mask = sweep_mask;
         sweep_next++;
+        if (last_sweep_grant == cycle - 1 && scr_set == last_sweep_set + 7'd1)
+          cov_scrub_consecutive++;
+        last_sweep_grant = cycle;
+        last_sweep_set   = scr_set;
+      end else if (directed_set >= 0) begin
+        scr_set  = 7'(directed_set);
+        scr_mask = directed_mask;
       end else begin
         scr_set = forced_set >= 0 ? 7'(forced_set) : set_pool[$urandom_range(set_pool.size()-1, 0)];
         scr_mask = race_mask != '0 ? race_mask : $urandom();
@@ -531,7 +577,7 @@ module tb_slice #(
 
     // probe, held until taken
     if (probe_shown == null) begin
-      if (probe_todo.size() != 0) begin
+      if (probe_todo.size() != 0 && behind_set < 0) begin
         probe_shown = probe_todo.pop_front();
       end else if (chance(knobs.probe)) begin
         probe_shown = new();
@@ -614,6 +660,16 @@ module tb_slice #(
   always @(posedge clk) begin
     if (rst_n && dut.s1_scrub_reg && dut.fill_write && dut.ram_set == dut.s1_set_reg)
       cov_scrub_race++;
+    if (rst_n && dut.s1_scrub_reg && dut.probe_read && dut.maint_set == dut.s1_set_reg)
+      cov_probe_behind++;
+    if (rst_n && dut.fill_write && between_scrub_at >= 0 && dut.maint_set == between_set) begin
+      if (cycle == between_scrub_at + 1) cov_between_same++;
+      else cov_between_before++;
+      if (!dut.ram_write_keep) cov_between_dropped++;
+      between_scrub_at = -1;
+      between_hold = -1;
+      between_left = -1;
+    end
   end
 
   task automatic run(int n);
@@ -816,6 +872,151 @@ module tb_slice #(
     end
   endtask
 
+  // Tags for the directed scrub phases, with a few more made active
+  function automatic void scrub_tags(output int first, output int second, output int third);
+    while (pick_tag(
+        TAG_FREE
+    ) >= 0 && $countones(
+        active_bits()
+    ) < 6)
+    activate_tag(pick_tag(TAG_FREE));
+    first = pick_tag(TAG_ACTIVE);
+    do second = pick_tag(TAG_ACTIVE); while (second == first);
+    do third = pick_tag(TAG_ACTIVE); while (third == first || third == second);
+  endfunction
+
+  // Whole sweeps over sets that hold a retired and a kept tag, first with a
+  // scrub slot in every cycle and then with lookups taking every other slot
+  task automatic phase_scrub_sweep();
+    int gone;
+    int kept;
+    int spare;
+    bit [6:0] base;
+    vpn_t gone_vpn[$];
+    vpn_t kept_vpn[$];
+    knobs = '{default: 0};
+    for (int r = 0; r < 2; r++) begin
+      while (sweep_on) @(posedge clk);
+      scrub_tags(gone, kept, spare);
+      set_pools(2, 1);
+      base = 7'($urandom());
+      gone_vpn.delete();
+      kept_vpn.delete();
+      for (int i = 0; i < 24; i++) begin
+        gone_vpn.push_back({tag_pool[0], base + 7'(i), 3'(SLICE_ID)});
+        kept_vpn.push_back({tag_pool[1], base + 7'(i), 3'(SLICE_ID)});
+        push_fill(5'(gone), gone_vpn[i], random_xlate(3'd0));
+        push_fill(5'(kept), kept_vpn[i], random_xlate(3'd0));
+      end
+      drain();
+      if (r == 1) begin
+        knobs.lookup = 1000;
+        knobs.urgent = 1;
+      end
+      ret_request = gone;
+      while (!sweep_on) @(posedge clk);
+      while (sweep_on) @(posedge clk);
+      drain();
+      foreach (gone_vpn[i]) begin
+        push_lookup(gone_vpn[i], 5'(gone));
+        push_lookup(kept_vpn[i], 5'(kept));
+      end
+      drain();
+    end
+  endtask
+
+  // A scrub slot of the set a fill has read, in its compare cycle or while
+  // its write is held back, so the clear lands with the write or before it.
+  // Even rounds fill over a full set of a retired tag. Odd rounds refill a
+  // page of the fill's own tag and retire that tag at the compare, so the
+  // write must leave the way invalid after the scrub has passed.
+  task automatic phase_scrub_between();
+    bit [6:0] set;
+    int old_tag;
+    int new_tag;
+    int spare;
+    vpn_t v;
+    knobs = '{default: 0};
+    for (int r = 0; r < 24; r++) begin
+      while (sweep_on) @(posedge clk);
+      scrub_tags(old_tag, new_tag, spare);
+      set_pools(9, 1);
+      set = 7'(32 + $urandom_range(95, 0));
+      set_pool[0] = set;
+      v = {tag_pool[8], set, 3'(SLICE_ID)};
+      if (r % 2 == 0) begin
+        for (int i = 0; i < 8; i++)
+        push_fill(5'(old_tag), {tag_pool[i], set, 3'(SLICE_ID)}, random_xlate(3'd0));
+        drain();
+        ret_request = old_tag;
+        run(1);
+        between_own  = -1;
+        between_mask = 32'h1 << old_tag;
+      end else begin
+        push_fill(5'(new_tag), v, random_xlate(3'd0));
+        push_fill(5'(old_tag), {tag_pool[0], set, 3'(SLICE_ID)}, random_xlate(3'd0));
+        drain();
+        between_own  = new_tag;
+        between_mask = 32'h1 << new_tag;
+      end
+      between_set = set;
+      between_hold = (r / 2) % 4;
+      between_delay = (r / 8) % (between_hold + 1);
+      between_left = -1;
+      between_scrub_at = -1;
+      push_fill(5'(new_tag), v, random_xlate(3'd0));
+      drain();
+      if (between_hold >= 0) fail("no scrub slot fell between a fill's compare and its write");
+      between_hold = -1;
+      between_left = -1;
+      between_scrub_at = -1;
+      for (int i = 0; i < 4; i++) push_lookup(v, 5'(new_tag));
+      push_lookup({tag_pool[0], set, 3'(SLICE_ID)}, 5'(old_tag));
+      drain();
+    end
+  endtask
+
+  // A probe accepted in the cycle of a scrub slot of its set, so it reads the
+  // set in the scrub's clear cycle
+  task automatic phase_probe_behind_scrub();
+    bit [6:0] set;
+    int gone;
+    int probed;
+    int kept;
+    vpn_t page;
+    knobs = '{default: 0};
+    for (int r = 0; r < 12; r++) begin
+      while (sweep_on) @(posedge clk);
+      scrub_tags(gone, probed, kept);
+      set_pools(3, 1);
+      set  = 7'($urandom());
+      page = {tag_pool[0], set, 3'(SLICE_ID)};
+      push_fill(5'(gone), page, random_xlate(3'd0));
+      push_fill(5'(probed), page, random_xlate(3'd0));
+      push_fill(5'(kept), page, random_xlate(3'd0));
+      push_fill(5'(gone), {tag_pool[1], set, 3'(SLICE_ID)}, random_xlate(3'd0));
+      push_fill(5'(probed), {tag_pool[2], set, 3'(SLICE_ID)}, random_xlate(3'd0));
+      drain();
+      ret_request = gone;
+      run(1);
+      behind_mask = 32'h1 << gone;
+      behind_set  = int'(set);
+      push_probe(32'h1 << probed, page - vpn_t'(r % 4), 3'(r % 4));
+      drain();
+      if (behind_set >= 0) fail("the probe behind a scrub was never offered");
+      behind_set  = -1;
+      behind_mask = '0;
+      for (int i = 0; i < 2; i++) begin
+        push_lookup(page, 5'(kept));
+        push_lookup(page, 5'(probed));
+        push_lookup(page, 5'(gone));
+        push_lookup({tag_pool[1], set, 3'(SLICE_ID)}, 5'(gone));
+        push_lookup({tag_pool[2], set, 3'(SLICE_ID)}, 5'(probed));
+      end
+      drain();
+    end
+  endtask
+
   // Long random mix of everything
   task automatic phase_random(int cycles, int tags, int sets, int fills);
     int checked = model.n_checked;
@@ -884,6 +1085,13 @@ module tb_slice #(
     forced_set = -1;
     ret_request = -1;
     race_mask = '0;
+    between_hold = -1;
+    between_left = -1;
+    between_own = -1;
+    between_scrub_at = -1;
+    behind_set = -1;
+    behind_mask = '0;
+    last_sweep_grant = -2;
     knobs = '{default: 0};
     probe_shown = null;
     rst_n = 1'b0;
@@ -913,6 +1121,9 @@ module tb_slice #(
     phase_superpage();
     phase_probe();
     phase_scrub_race();
+    phase_scrub_sweep();
+    phase_scrub_between();
+    phase_probe_behind_scrub();
     phase_random(30000, 6, 6, 200);
     phase_random(30000, 24, 3, 200);
     phase_random(30000, 2, 32, 30);
@@ -931,6 +1142,10 @@ module tb_slice #(
         cov_withheld);
     $display("fill_ready low %0d cycles, probe waiting on prb_ready %0d cycles", cov_fill_blocked,
              cov_probe_blocked);
+    $display(
+        "consecutive sweep scrubs %0d, scrub before fill write %0d/%0d (same cycle/earlier), dropped %0d, probe behind scrub %0d",
+        cov_scrub_consecutive, cov_between_same, cov_between_before, cov_between_dropped,
+        cov_probe_behind);
 
     if (cov_back_to_back < 400) fail("too few back-to-back lookups to different sets");
     if (cov_fill_set_read == 0) fail("no lookup read a set with a fill in flight");
@@ -945,6 +1160,11 @@ module tb_slice #(
     if (model.n_evict_marks == 0) fail("no set ran out of ways");
     if (cov_reset_first == 0) fail("no request in the first cycle after reset");
     if (cov_fill_blocked == 0) fail("the queue never pushed back on fills");
+    if (cov_scrub_consecutive < NSET - 1)
+      fail("no sweep took scrub slots to consecutive sets in consecutive cycles");
+    if (cov_between_same == 0 || cov_between_before == 0 || cov_between_dropped == 0)
+      fail("scrub slots between a fill's compare and its write not all seen");
+    if (cov_probe_behind == 0) fail("no probe read a set in the clear cycle of its scrub");
     finish();
   end
 

@@ -2,7 +2,7 @@
 SLICE_DIR := $(BUILD)/slice
 SLICE_RTL := rtl/abt_sram_1rw.v rtl/abt_slice_array.v rtl/abt_superpage.v rtl/abt_slice.v
 SLICE_TB := dv/sva/abt_slice_sva.sv dv/unit/slice/slice_model.sv dv/unit/slice/tb_slice.sv
-SLICE_FLAGS := --binary --timing --assert -Wno-fatal -j 0 -Irtl --top-module tb_slice \
+SLICE_FLAGS := --binary --timing --assert -Wno-fatal -j 2 -Irtl --top-module tb_slice \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -O2
 SLICE_RUN := +verilator+rand+reset+2
 
