@@ -978,8 +978,8 @@ Scrubber sweeps
 ~~~~~~~~~~~~~~~
 
 A retired local tag becomes FREE again only after a scrubber sweep that
-started after its retirement has finished, so a lookup that waits for a tag
-(with ``s_core_req_ready`` low) waits for at least the rest of one sweep. A
+started after its retirement has finished, so the time a lookup waits for a
+tag (with ``s_core_req_ready`` low) follows from the sweep time below. A
 sweep starts in cycle *s*, in which the scrubber is idle and the tag map
 reports a retired tag that no finished sweep has covered. It reads each of
 the 128 sets of every slice once, one set in each slot that the slice gives
