@@ -511,6 +511,28 @@ The block holds ``s_core_req_ready`` low in these cases only:
 
 A context write is accepted whenever the core has no fence outstanding.
 
+Local tag waits
+~~~~~~~~~~~~~~~
+
+When no local tag is FREE, a core whose lookup finds no tag for its context
+retires an unused tag and claims one of the tags that the scrubber frees.
+Claims are answered in the order they began. With eight cores, at most seven
+claims are ahead of a new one, and each of them retired its tag before the
+new claim did, so all those tags are in the first sweep that starts after
+the new claim. The lookup therefore waits for the rest of the running sweep,
+one more sweep, and the cycles it takes to retire a tag and hand out the
+freed ones.
+
+Under full load the wait is at most 600 cycles, from the first cycle in which
+the lookup is presented and its context has no tag to its handshake. Full
+load means that all eight cores issue lookups and switch among more contexts
+than there are tags, so every sweep is urgent and takes the 258 cycles given
+for an urgent sweep. The figure is two such sweeps plus 84 cycles. Each fill
+or probe slot that lengthens one of the two sweeps adds a cycle, as it does
+to the sweep. A tag retired while a miss still holds it comes back only when
+that miss is answered, so the bound assumes that the retired tags have no
+holder other than the waiting ports when their sweep ends.
+
 Context writes
 ~~~~~~~~~~~~~~
 
