@@ -328,9 +328,11 @@ A core port holds the tag of its current V=0 and V=1 contexts. A context write
 clears the affected one, and the next lookup in that mode waits while the
 port resolves it: an ACTIVE key match returns that tag, otherwise a FREE tag
 is allocated, otherwise the least recently resolved ACTIVE tag that no core
-holds is retired and the port waits for the scrubber. One port is served per
-cycle, round-robin. A port loads the answer only if the tag is still ACTIVE
-and is not retiring in that cycle. Otherwise it resolves again.
+holds is retired and the port waits for the scrubber. Among those, a tag that
+no lookup, miss or fill holds either is taken first, because a tag held by a
+miss stays RETIRED until the walk answers. One port is served per cycle,
+round-robin. A port loads the answer only if the tag is still ACTIVE and is
+not retiring in that cycle. Otherwise it resolves again.
 
 A port that retired a tag this way holds a claim until it is answered, and it
 retires no second tag while its claim stands. Every claim is owed one of the
@@ -339,14 +341,22 @@ there are more FREE tags than claims. Otherwise it retires a tag of its own
 and waits too. For example, when all 32 tags are ACTIVE and core 0 has retired
 tag 12, a new context from core 1 that arrives in the cycle the sweep frees
 tag 12 does not take it. Core 1 retires another tag and is answered after the
-next sweep. Freed tags go to the waiting ports in round-robin order, not in the
-order of their claims.
+next sweep.
 
-A claim holds a port back only while some tag is RETIRED or being retired.
-When none is, nothing will come back for the port (its key changed while it
-waited, or its new tag was retired before the answer), so it retires another
-tag when it is next served. A waiting port therefore always has a RETIRED tag
-on its way back, and it waits only for a sweep.
+Claims are answered in the order they began. An age matrix over the eight
+ports records that order, and while a tag is FREE and a claim waits, the
+oldest claim is picked ahead of the round robin and allocates in the next
+cycle. A younger claim that is selected meanwhile does not allocate. Every
+claim ahead of a new one retired its tag earlier, so all those tags are in
+the first sweep that starts after the new claim, and a port waits for at
+most the rest of the running sweep and one more. A port that resolves
+without a claim keeps the plain round-robin path, with no extra cycle.
+
+A claim holds a port back only while some tag is RETIRED, being retired or
+FREE for an older claim. When none is, nothing will come back for the port
+(its key changed while it waited, or its new tag was retired before the
+answer), so it retires another tag when it is next served. A waiting port
+therefore always has a tag on its way back, and it waits only for sweeps.
 
 A RETIRED entry keeps its fields until it is freed. It is freed when a sweep
 that started after its retirement has finished in all eight slices, or a

@@ -4,7 +4,8 @@
 // each tag (FREE, ACTIVE, RETIRED). One core port is resolved per cycle: a
 // context that matches an ACTIVE key gets that tag, otherwise a FREE tag is
 // allocated, otherwise the least recently resolved tag that no core holds is
-// retired and the port waits. A RETIRED tag is freed once a sweep (or a
+// retired and the port waits with a claim. Claims are served oldest first
+// from an age matrix, and a RETIRED tag is freed once a sweep (or a
 // flush-all) has passed over it and nothing holds it any more.
 module abt_ltag_map (
     input wire clk,
@@ -78,6 +79,7 @@ module abt_ltag_map (
   reg [NPORT-1:0] sel_port_reg;
   reg [NPORT-1:0] wait_reg;
   reg [NPORT-1:0] claim_reg;
+  wire [NPORT*NPORT-1:0] claim_after;
   reg evict_valid_reg;
   reg [NTAG-1:0] evict_mask_reg;
 
@@ -88,6 +90,7 @@ module abt_ltag_map (
   wire [NTAG-1:0] blocked;
 
   wire [NPORT-1:0] pick;
+  wire [NPORT-1:0] rr_pick;
   wire sel_live;
   reg [KEY_W-1:0] sel_key;
   wire [NTAG-1:0] key_match;
@@ -102,7 +105,14 @@ module abt_ltag_map (
   wire evict_start;
   wire evict_now;
   wire sel_claim;
+  wire sel_first;
   wire claim_backed;
+  wire [NPORT-1:0] claim_live;
+  wire [NPORT-1:0] claim_new;
+  wire [NPORT-1:0] claim_ahead;
+  wire [NPORT-1:0] serve_cand;
+  wire [NPORT-1:0] serve_first;
+  wire serve_claim;
   wire spare_free;
   wire can_alloc;
   reg [TAG_W:0] free_count;
@@ -112,6 +122,8 @@ module abt_ltag_map (
   wire [NTAG-1:0] hold_now;
   wire [NTAG-1:0] port_hold_any;
   wire [NTAG-1:0] evict_cand;
+  wire [NTAG-1:0] evict_clean;
+  wire [NTAG-1:0] evict_pool;
   wire [NTAG-1:0] evict_vec;
   wire [NTAG-1:0] split_set;
   wire [NTAG-1:0] sweep_count;
@@ -135,16 +147,23 @@ module abt_ltag_map (
   assign ret_mask = retiring;
   assign ltag_active = active_reg & ~blocked;
 
-  // Port pick for next cycle
+  // Port pick for next cycle. While a FREE tag waits for a claim, the oldest
+  // claim is picked ahead of the round robin, which keeps its pointer. The
+  // port in its answer cycle is left out, because its claim clears a cycle
+  // after the ack.
   abt_rr_arbiter #(
       .N(NPORT)
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(rv_req),
-      .advance(~miss_free),
-      .grant(pick)
+      .advance(~miss_free & ~serve_claim),
+      .grant(rr_pick)
   );
+
+  assign serve_cand = claim_live & ~(sel_valid_reg ? sel_port_reg : {NPORT{1'b0}});
+  assign serve_claim = |free_vec & |serve_cand;
+  assign pick = serve_claim ? serve_first : rr_pick;
 
   // Key compare of the selected port
   assign sel_live = rst_n & sel_valid_reg & |(rv_req & sel_port_reg);
@@ -188,12 +207,14 @@ module abt_ltag_map (
     end
   end
 
-  // A port that evicted is owed one of the tags that come back, so a port
-  // without a claim allocates only when there are more FREE tags than claims.
-  // Otherwise it evicts a tag of its own.
+  // A port that evicted is owed one of the tags that come back, and claims
+  // take them in the order they began. A port without a claim allocates only
+  // when there are more FREE tags than claims, otherwise it evicts a tag of
+  // its own.
   assign sel_claim = |(claim_reg & sel_port_reg);
+  assign sel_first = ~|(claim_ahead & sel_port_reg);
   assign spare_free = free_count > claim_count;
-  assign can_alloc = sel_claim ? |free_vec : spare_free;
+  assign can_alloc = sel_claim ? sel_first & |free_vec : spare_free;
 
   // Allocation of the lowest free tag
   assign alloc_vec = free_vec & ~(free_vec -{{(NTAG - 1) {1'b0}}, 1'b1});
@@ -202,10 +223,10 @@ module abt_ltag_map (
   assign alloc_now = miss_free ? alloc_vec : {NTAG{1'b0}};
 
   // Eviction, one per waiting port. A claim holds the port back only while
-  // some tag is RETIRED or being evicted. With none left, nothing will come
-  // back for it (its key changed, or its new tag was retired before the ack),
-  // so the port evicts again.
-  assign claim_backed = |retired_reg | evict_valid_reg;
+  // some tag is RETIRED, being evicted or FREE for an older claim. With none
+  // left, nothing will come back for it (its key changed, or its new tag was
+  // retired before the ack), so the port evicts again.
+  assign claim_backed = |retired_reg | evict_valid_reg | |free_vec;
   assign evict_start = miss_full & ~(sel_claim & claim_backed) & ~evict_valid_reg;
   assign evict_now = evict_start & |evict_cand;
   assign touch_vec = ack ? hit_vec : alloc_now;
@@ -226,8 +247,12 @@ module abt_ltag_map (
     end
   endgenerate
 
-  // Least recently resolved tag that no core port holds
-  assign evict_cand = active_reg & ~port_hold_any & ~blocked;
+  // Least recently resolved tag that no core port holds. A tag that nothing
+  // else holds either is taken first, because a tag held by a miss stays
+  // RETIRED until its walk answers, however many sweeps pass.
+  assign evict_cand  = active_reg & ~port_hold_any & ~blocked;
+  assign evict_clean = evict_cand & ~hold_now;
+  assign evict_pool  = |evict_clean ? evict_clean : evict_cand;
 
   abt_ltag_lru #(
       .N(NTAG)
@@ -235,9 +260,43 @@ module abt_ltag_map (
       .clk(clk),
       .rst_n(rst_n),
       .touch(touch_vec),
-      .cand(evict_cand),
+      .cand(evict_pool),
       .oldest(evict_vec)
   );
+
+  // Claim order. claim_after[p*NPORT+q] is set when the claim of port p began
+  // after that of port q. Only the selected port starts a claim, so no two
+  // begin in one cycle. A port that evicts again keeps its place.
+  assign claim_live = claim_reg & rv_req;
+  assign claim_new  = (evict_now & ~sel_claim) ? sel_port_reg : {NPORT{1'b0}};
+
+  generate
+    for (t = 0; t < NPORT; t = t + 1) begin : g_claim_row
+      for (u = 0; u < NPORT; u = u + 1) begin : g_claim_col
+        if (t < u) begin : g_pair
+          reg after_reg;
+
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              after_reg <= 1'b0;
+            end else if (claim_new[t]) begin
+              after_reg <= 1'b1;
+            end else if (claim_new[u]) begin
+              after_reg <= 1'b0;
+            end
+          end
+
+          assign claim_after[t*NPORT+u] = after_reg;
+          assign claim_after[u*NPORT+t] = ~after_reg;
+        end else if (t == u) begin : g_self
+          assign claim_after[t*NPORT+u] = 1'b0;
+        end
+      end
+
+      assign claim_ahead[t] = |(claim_after[t*NPORT+:NPORT] & claim_live);
+      assign serve_first[t] = serve_cand[t] & ~|(claim_after[t*NPORT+:NPORT] & serve_cand);
+    end
+  endgenerate
 
   // Sweep and flush credit
   assign sweep_count = sweep_done ? sweep_mask : {NTAG{1'b0}};

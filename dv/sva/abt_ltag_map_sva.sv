@@ -22,11 +22,16 @@ module abt_ltag_map_sva (
     input wire [`ABT_NLTAG-1:0] evict_cand,
     input wire [`ABT_NLTAG-1:0] evict_vec,
     input wire miss_free,
+    input wire sel_live,
+    input wire hit,
+    input wire ack,
     input wire miss_full,
     input wire evict_now,
     input wire evict_valid_reg,
     input wire sel_claim,
     input wire [`ABT_NCORE-1:0] claim_reg,
+    input wire [`ABT_NCORE-1:0] sel_port_reg,
+    input wire [`ABT_NLTAG-1:0] sweep_mask,
     input wire [`ABT_NLTAG-1:0] rt_mask,
     input wire [`ABT_NLTAG*`ABT_KEY_W-1:0] key_flat
 );
@@ -90,6 +95,71 @@ module abt_ltag_map_sva (
     else if (stall_count != 3'd7) stall_count <= stall_count + 3'd1;
   end
 
+  // Claim order, kept from the cycle each claim began
+  longint cycle;
+  longint claim_began[NPORT];
+  reg [NPORT-1:0] claim_last;
+  longint sel_began;
+  reg older_claim;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    claim_last <= rst_n ? claim_reg : '0;
+    for (i = 0; i < NPORT; i = i + 1) begin
+      if (claim_reg[i] && !claim_last[i]) claim_began[i] <= cycle;
+    end
+  end
+
+  always @(*) begin
+    older_claim = 1'b0;
+    sel_began   = cycle;
+    for (j = 0; j < NPORT; j = j + 1) begin
+      if (sel_port_reg[j] && claim_last[j]) sel_began = claim_began[j];
+    end
+    for (i = 0; i < NPORT; i = i + 1) begin
+      if (!sel_port_reg[i] && claim_reg[i] && rv_req[i] && claim_last[i] && claim_began[i] < sel_began)
+        older_claim = 1'b1;
+    end
+  end
+
+  // Cycles in which a claim waits while a tag is FREE and no claim gets it,
+  // as in the tag-map proof
+  localparam integer SERVE_LIMIT = 3;
+  reg alloc_last;
+  reg [2:0] serve_count;
+  wire serve_wait;
+
+  assign serve_wait = (claim_reg & rv_req) != '0 && ltag_free != '0 && !(miss_free && sel_claim)
+      && rv_ack == '0 && rt_mask == '0 && !(sel_live && hit && !ack);
+
+  always @(posedge clk) begin
+    alloc_last <= rst_n && miss_free;
+    if (!rst_n || !serve_wait || dropped || (alloc_last && miss_free)) serve_count <= 3'd0;
+    else if (serve_count != 3'd7) serve_count <= serve_count + 3'd1;
+  end
+
+  // Wait for a tag: two urgent sweeps of 258 cycles under full load, and 84
+  // cycles to retire a tag and hand out the freed ones. Cycles in which the
+  // running sweep is past 258 are left out, because a sweep slowed by fills
+  // and probes stretches the limit by as much, and the scrubber's own checker
+  // bounds it.
+  localparam integer URGENT_SWEEP = 258;
+  localparam integer TAG_WAIT_LIMIT = 600;
+  integer sweep_age;
+  integer tag_wait_count[NPORT];
+  wire sweep_late;
+
+  assign sweep_late = sweep_mask != '0 && sweep_age >= URGENT_SWEEP;
+
+  always @(posedge clk) begin
+    if (!rst_n || sweep_mask == '0) sweep_age <= 0;
+    else sweep_age <= sweep_age + 1;
+    for (i = 0; i < NPORT; i = i + 1) begin
+      if (!rst_n || !rv_req[i] || rv_ack[i]) tag_wait_count[i] <= 0;
+      else if (!sweep_late) tag_wait_count[i] <= tag_wait_count[i] + 1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -132,11 +202,26 @@ module abt_ltag_map_sva (
   // has a RETIRED tag (or one being evicted) on its way back to FREE, and a
   // FREE tag owed to a claim goes to a port without one only if spare.
   a_wait_progress :
-  assert property (miss_full && !evict_now |-> retired_reg != '0 || evict_valid_reg || evict_cand == '0);
+  assert property (miss_full && !evict_now |-> retired_reg != '0 || evict_valid_reg || evict_cand == '0
+      || ltag_free != '0);
   a_alloc_owed :
   assert property (miss_free && !sel_claim |-> $countones(ltag_free) > $countones(claim_reg));
   a_stall_bound :
   assert property (stall_count <= STALL_LIMIT);
+
+  // Claims are answered oldest first: a FREE tag goes to a claiming port only
+  // if no claim that began earlier is still waiting.
+  a_claim_first :
+  assert property (miss_free && sel_claim |-> !older_claim);
+  a_claim_serve :
+  assert property (serve_count <= SERVE_LIMIT);
+
+  generate
+    for (genvar p = 0; p < NPORT; p = p + 1) begin : g_wait
+      a_tag_wait_limit :
+      assert property (tag_wait_count[p] <= TAG_WAIT_LIMIT);
+    end
+  endgenerate
 
   // Holders: a held tag is never FREE, and a holder only appears for a tag
   // that was live or already held a cycle before.

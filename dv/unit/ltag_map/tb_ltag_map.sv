@@ -14,14 +14,16 @@ module tb_ltag_map #(
   localparam int VMID_W = `ABT_VMID_W;
   localparam int ASID_W = `ABT_ASID_W;
 
-  // The scrubber model takes a fixed time per sweep. A lone waiting port
-  // needs the sweep in progress when it evicts and one more. Tags that come
-  // back go to the waiting ports in round-robin order, so under load every
-  // other port can be served once ahead of it, one sweep each at worst.
+  // The scrubber model takes a fixed time per sweep. Claims are answered
+  // oldest first, so a waiting port needs the sweep in progress when it
+  // evicts and one more, plus up to 84 cycles to evict and to hand the freed
+  // tags out.
   localparam int SWEEP_CYCLES = 64;
   localparam int SWEEP_PERIOD = SWEEP_CYCLES + 2;
+  localparam int HANDOUT_CYCLES = 84;
   localparam int RACE_BOUND = 3 * SWEEP_PERIOD + 4 * NPORT;
-  localparam int ACK_BOUND = (NPORT + 1) * SWEEP_PERIOD + 4 * NPORT;
+  localparam int ACK_BOUND = 2 * SWEEP_PERIOD + HANDOUT_CYCLES;
+  localparam int ORDER_GAP = 6;
   localparam int CONTEXTS = 48;
   localparam int RACE_OFFSETS = 8;
   localparam int RANDOM_CYCLES = 40000;
@@ -94,6 +96,8 @@ module tb_ltag_map #(
   int idle[NPORT];
   bit traffic;
   int engine_rate;
+  logic [NTAG-1:0] pinned;
+  longint ack_cycle[NPORT];
   longint cycle;
   longint acks;
   int worst_wait;
@@ -139,6 +143,7 @@ module tb_ltag_map #(
           held_tag[p] <= int'(rv_ltag);
           held_context[p] <= context_id[p];
           idle[p] <= $urandom_range(40, 0);
+          ack_cycle[p] <= cycle;
           acks <= acks + 1;
           if (waited[p] > worst_wait) worst_wait <= waited[p];
         end else begin
@@ -187,7 +192,7 @@ module tb_ltag_map #(
   always @(posedge clk) begin
     rt_valid <= 1'b0;
     rt_mask <= '0;
-    miss_hold <= '0;
+    miss_hold <= pinned;
     slice_hold <= '0;
     if (rst_n && engine_rate != 0 && $urandom_range(999, 0) < engine_rate) begin
       int t = $urandom_range(NTAG - 1, 0);
@@ -198,7 +203,7 @@ module tb_ltag_map #(
     end
     if (rst_n && traffic) begin
       for (int t = 0; t < NTAG; t++) begin
-        if (ltag_active[t] && $urandom_range(15, 0) == 0) miss_hold[t] <= 1'b1;
+        if ((ltag_active[t] || pinned[t]) && $urandom_range(15, 0) == 0) miss_hold[t] <= 1'b1;
         if ((ltag_active[t] || slice_hold[t]) && $urandom_range(7, 0) == 0) slice_hold[t] <= 1'b1;
       end
     end
@@ -208,6 +213,7 @@ module tb_ltag_map #(
     rst_n = 1'b0;
     traffic = 1'b0;
     engine_rate = 0;
+    pinned = '0;
     for (int p = 0; p < NPORT; p++) begin
       request[p] = 1'b0;
       context_id[p] = 0;
@@ -255,12 +261,66 @@ module tb_ltag_map #(
            ));
   endtask
 
+  // Every tag is ACTIVE and the ports ask for new contexts one after another,
+  // from the last port to the first, against the round-robin order. Freed
+  // tags must reach them in the order they asked.
+  task automatic claim_order();
+    int order[$];
+    reset_all();
+    for (int id = 0; id < NTAG; id++) resolve(0, 100 + id);
+    @(negedge clk);
+    for (int p = NPORT - 1; p >= 0; p--) begin
+      held[p] = 1'b0;
+      context_id[p] = 300 + p;
+      waited[p] = 0;
+      request[p] = 1'b1;
+      order.push_back(p);
+      repeat (ORDER_GAP) @(negedge clk);
+    end
+    repeat (ACK_BOUND) @(negedge clk);
+    for (int i = 0; i < NPORT; i++) begin
+      if (request[order[i]]) fail($sformatf("claim order: port %0d never answered", order[i]));
+      else if (i > 0 && ack_cycle[order[i]] <= ack_cycle[order[i-1]])
+        fail($sformatf(
+             "claim order: port %0d answered in cycle %0d, not after port %0d (cycle %0d)",
+             order[i],
+             ack_cycle[order[i]],
+             order[i-1],
+             ack_cycle[order[i-1]]
+             ));
+    end
+  endtask
+
+  // The least recently used tag has a miss outstanding. A port that needs a
+  // tag must retire one that nothing holds.
+  task automatic evict_unheld();
+    int lru_tag;
+    reset_all();
+    for (int id = 0; id < NTAG; id++) begin
+      resolve(0, 100 + id);
+      if (id == 0) lru_tag = held_tag[0];
+    end
+    pinned[lru_tag] = 1'b1;
+    repeat (2) @(negedge clk);
+    held[1] = 1'b0;
+    context_id[1] = 400;
+    waited[1] = 0;
+    request[1] = 1'b1;
+    while (ret_mask == '0 && waited[1] < ACK_BOUND) @(negedge clk);
+    if (ret_mask[lru_tag]) fail($sformatf("held tag %0d retired for a new context", lru_tag));
+    if (ret_mask == '0) fail("no tag retired for a new context");
+    while (request[1] && waited[1] < ACK_BOUND) @(negedge clk);
+    pinned = '0;
+  endtask
+
   initial begin
     void'($urandom(SEED));
     cycle = 0;
     acks = 0;
     worst_wait = 0;
     for (int offset = 0; offset < RACE_OFFSETS; offset++) freed_tag_race(offset);
+    claim_order();
+    evict_unheld();
 
     // Eight ports switching among more contexts than tags, with retirements
     reset_all();
