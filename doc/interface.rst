@@ -531,7 +531,9 @@ for an urgent sweep. The figure is two such sweeps plus 84 cycles. Each fill
 or probe slot that lengthens one of the two sweeps adds a cycle, as it does
 to the sweep. A tag retired while a miss still holds it comes back only when
 that miss is answered, so the bound assumes that the retired tags have no
-holder other than the waiting ports when their sweep ends.
+other holder when their sweep ends. The block retires such a tag only when
+every unused tag has a holder. A command that retires a tag in the cycle it
+is handed out makes that core claim again, which can add a sweep.
 
 Context writes
 ~~~~~~~~~~~~~~
