@@ -4,6 +4,7 @@ class abt_item;
   abt_req_t req;
   bit pick_id = 1;
   bit accepted;
+  longint t_present;
   longint t_acc;
   bit done;
   bit dropped;
@@ -108,6 +109,7 @@ class abt_core_agent;
         if (id >= 0) begin
           void'(box.try_get(it));
           it.req.id = id[2:0];
+          it.t_present = model.now;
           current = it;
         end
       end

@@ -56,7 +56,7 @@ class abt_env;
   endfunction
 
   function void figure(string key, string value);
-    figures.push_back($sformatf("FIGURE %s %s", key, value));
+    figures.push_back($sformatf("FIGURE %s=%s", key, value));
   endfunction
 
   function void expect_true(bit condition, string reason);

@@ -19,5 +19,6 @@ package abt_tb_pkg;
   `include "abt_tests_review.svh"
   `include "abt_tests_cov.svh"
   `include "abt_tests_mutants.svh"
+  `include "abt_tests_tags.svh"
   `include "abt_tests.svh"
 endpackage

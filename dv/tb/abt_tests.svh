@@ -598,6 +598,9 @@ class abt_tests;
     env.drain();
     env.figure("tag_exhaustion_free_tags_min", $sformatf("%0d", free_min));
     env.expect_true(free_min == 0, $sformatf("free local tags never ran out (minimum %0d)", free_min));
+
+    // Every core switching while the scrubber is behind, claim waits and their order
+    abt_tests_tags::claims_in_order(env);
   endtask
 
   // A cold two-stage walk reads 4 x (4 + 1) + 4 PTEs
@@ -1438,6 +1441,8 @@ class abt_tests;
       "walk_slot_starvation": walk_slot_starvation(env);
       "inval_on_leaf_return": inval_on_leaf_return(env);
       "tag_exhaustion": tag_exhaustion(env);
+      "scrub_sweep_idle": abt_tests_tags::scrub_sweep(env, 1'b0);
+      "scrub_sweep_urgent": abt_tests_tags::scrub_sweep(env, 1'b1);
       "cold_nested_reads": cold_nested_reads(env);
       "warm_nested_miss": warm_nested_miss(env);
       "shootdown_bound_full_load", "shootdown_bound_nolink": shootdown_bound_full_load(env);

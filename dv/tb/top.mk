@@ -116,6 +116,8 @@ $(eval $(call tb_test,link_restart_corners,default,404))
 $(eval $(call tb_test,split_scope_cycle_sweep,default,405))
 $(eval $(call tb_test,l1_broadcast_fields,default,501))
 $(eval $(call tb_test,fill_compare_backlog,default,502))
+$(eval $(call tb_test,scrub_sweep_idle,default,601))
+$(eval $(call tb_test,scrub_sweep_urgent,default,602))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
