@@ -240,6 +240,79 @@ class abt_tests_tags;
     return most;
   endfunction
 
+  // Staggered switches after a settled, full map. The first claim gets the tag of the sweep its
+  // own retirement starts, and every later claim retired its tag after that sweep began, so it
+  // must wait for the next one. Cores that have not switched yet keep their slices busy.
+  static task automatic staggered_claims(abt_env env, ref claim_t firsts[$], ref abt_item looks[$]);
+    localparam int ROUNDS = 6;
+    abt_space load = env.gen.host_space(16'h0ffe, "stagger");
+    abt_space resident[$];
+    int late = 0;
+    for (int slice = 0; slice < NCORE; slice++)
+      for (int set = 0; set < 8; set++)
+        void'(env.gen.vs_map(load, slice_va(LOAD_VA, slice, set), 0, env.gen.alloc_data(4096), PAGE_FLAGS));
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int order[$];
+      int spacing = 12 + 8 * (round % 4);
+      longint t0;
+      claim_t round_claims[NCORE];
+      abt_item warm[$];
+
+      for (int c = 1; c < NCORE; c++) env.use_space(c, load);
+      fill_tags(env, 0, resident);
+      env.use_space(0, load);
+      for (int c = 0; c < NCORE; c++)
+        for (int set = 0; set < 8; set++) begin
+          abt_item it = abt_item::lookup(slice_va(LOAD_VA, c, set), 1'b0);
+          warm.push_back(it);
+          env.put(c, it);
+        end
+      foreach (warm[i]) env.wait_item(warm[i]);
+
+      for (int c = 0; c < NCORE; c++) order.push_back(c);
+      order.shuffle();
+      t0 = env.now + 16;
+      for (int i = 0; i < NCORE; i++) begin
+        automatic int core = order[i];
+        automatic longint switch_at = t0 + i * spacing;
+        automatic int rank = i;
+        fork
+          begin
+            abt_space next = shared_space(env);
+            abt_item look = abt_item::lookup(slice_va(SHARED_VA, core, 0) + $urandom_range(4095), 1'b0);
+            while (env.now < switch_at)
+              env.put(core, abt_item::lookup(slice_va(LOAD_VA, core, $urandom_range(7)) + $urandom_range(4095), 1'b0));
+            env.put(core, abt_item::ctxw(`ABT_CSR_SATP, next.satp));
+            env.put(core, look);
+            round_claims[rank].core = core;
+            round_claims[rank].space = next;
+            round_claims[rank].look = look;
+            env.wait_item(look);
+          end
+        join_none
+      end
+      wait fork;
+
+      for (int i = 0; i < NCORE; i++) begin
+        abt_item first = round_claims[0].look;
+        abt_item it = round_claims[i].look;
+        firsts.push_back(round_claims[i]);
+        looks.push_back(it);
+        $display("[%0d] staggered round %0d, claim %0d on core %0d: presented %0d, accepted %0d, waited %0d", env.now,
+                 round, i, round_claims[i].core, it.t_present, it.t_acc, it.t_acc - it.t_present);
+        // Its retirement missed the first sweep, so it is answered after a second one
+        if (i > 0 && it.t_present - first.t_present > 2 * CLAIM_SLACK) begin
+          late++;
+          env.expect_true(it.t_acc - first.t_acc >= SWEEP_SETS - ACCEPT_SLACK,
+                          $sformatf("staggered round %0d: claim %0d accepted %0d cycles after the first, within one sweep",
+                                    round, i, it.t_acc - first.t_acc));
+        end
+      end
+    end
+    env.figure("tag_claims_staggered_second_sweep", $sformatf("%0d", late));
+  endtask
+
   // All eight cores switch between three times as many contexts as there are tags, while ASID
   // commands retire contexts that no core uses. A core waits for the answers of one context before
   // it switches again, so a retired tag has no holder but the waiting ports, as the bound assumes.
@@ -329,6 +402,8 @@ class abt_tests_tags;
     while (active != 0) env.tick(16);
     stop = 1;
     wait fork;
+    env.drain();
+    staggered_claims(env, firsts, looks);
     env.drain();
 
     // Every wait against the bound, with a cycle for each fill its slice took meanwhile
