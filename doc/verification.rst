@@ -232,14 +232,18 @@ Corner cases of the requirements
      - More than 32 contexts in rotation while retirements keep the scrubber
        behind, so ports wait for urgent sweeps. Then all eight cores switch
        among 96 contexts that map the same addresses to different frames,
-       while ASID commands retire contexts no core uses. Every lookup that
-       waits for a tag must be accepted within the tag wait bound, and
-       waiting lookups must be accepted in the order they were presented.
+       while ASID commands retire contexts no core uses. Last, on a full map,
+       the eight cores switch one after another while the others keep their
+       slices busy, so every claim after the first waits for a second sweep.
+       Every lookup that waits for a tag must be accepted within the tag wait
+       bound, and waiting lookups must be accepted in the order they were
+       presented.
    * - ``scrub_sweep_idle``
      - With all 32 tags in use, a core switches to a new context, either
        right after its ASID fence retired a tag or with its port evicting
-       one. The wait of its next lookup must be at least one sweep and at
-       most one idle sweep plus the hand-off cycles of the tag wait bound.
+       one. The wait of its next lookup must be at least the 128 cycles a
+       sweep needs and at most one idle sweep plus the hand-off cycles of the
+       tag wait bound.
    * - ``scrub_sweep_urgent``
      - As ``scrub_sweep_idle`` while the seven other cores each present a
        lookup to their own slice in every cycle, so the sweep is urgent
