@@ -2,7 +2,11 @@
 `ifndef ABT_DEFS_VH
 `define ABT_DEFS_VH
 
+// A reduced build for the proofs defines ABT_REDUCED_SIZES and gives every
+// size, width and field range in the guarded groups itself.
+
 // Sizes
+`ifndef ABT_REDUCED_SIZES
 `define ABT_NCORE 8
 `define ABT_CORE_W 3
 `define ABT_NSLICE 8
@@ -19,8 +23,10 @@
 `define ABT_ID_W 3
 `define ABT_NID 8
 `define ABT_MAX_WALKS_PER_CORE 6
+`endif
 
 // Address widths
+`ifndef ABT_REDUCED_SIZES
 `define ABT_VA_W 64
 `define ABT_GPA_W 56
 `define ABT_PA_W 56
@@ -30,6 +36,7 @@
 `define ABT_ASID_W 16
 `define ABT_VMID_W 14
 `define ABT_TAG_W 28
+`endif
 
 // Request opcodes
 `define ABT_OP_W 2
@@ -97,14 +104,17 @@
 
 // Translation record: what a hit or a walk returns and a fill writes.
 // The PPN and guest PPN name the 4 KiB page that holds the lookup address.
+`ifndef ABT_REDUCED_SIZES
 `define ABT_XL_PPN_R 43:0
 `define ABT_XL_SIZE_R 46:44
 `define ABT_XL_VSPERM_R 53:47
 `define ABT_XL_GPERM_R 59:54
 `define ABT_XL_GPPN_R 97:60
 `define ABT_XL_W 98
+`endif
 
 // Way entry in the SRAM macros (valid bit lives in flops)
+`ifndef ABT_REDUCED_SIZES
 `define ABT_ENT_TAG_R 27:0
 `define ABT_ENT_LTAG_R 32:28
 `define ABT_ENT_PPN_R 76:33
@@ -112,8 +122,10 @@
 `define ABT_ENT_GPERM_R 89:84
 `define ABT_ENT_GPPN_R 127:90
 `define ABT_ENT_W 128
+`endif
 
 // Context key of a local tag
+`ifndef ABT_REDUCED_SIZES
 `define ABT_KEY_VIRT 0
 `define ABT_KEY_VMID_R 14:1
 `define ABT_KEY_ASID_R 30:15
@@ -122,6 +134,7 @@
 `define ABT_KEY_GMODE 76
 `define ABT_KEY_GPPN_R 120:77
 `define ABT_KEY_W 121
+`endif
 
 // Invalidation command, common to fences, global commands and link commands
 `define ABT_STAGE_W 2
@@ -133,6 +146,7 @@
 `define ABT_CMD_ADDR_EN 2
 `define ABT_CMD_ASID_EN 3
 `define ABT_CMD_VMID_EN 4
+`ifndef ABT_REDUCED_SIZES
 `define ABT_CMD_ASID_R 20:5
 `define ABT_CMD_VMID_R 34:21
 `define ABT_CMD_VPN_R 72:35
@@ -140,6 +154,7 @@
 `define ABT_CMD_W 89
 `define ABT_PAGES_W 16
 `define ABT_PROBE_PAGES 8
+`endif
 
 // Cross-cluster link flits
 `define ABT_FLIT_TYPE_R 63:61
