@@ -38,6 +38,19 @@ counterexample, and when a verifier exits non-zero. It is not part of CI.
 The times were measured on a shared 8-core host under load, so a quiet host
 is faster.
 
+Each model states the no-stale property as an assertion that the verifier
+evaluates in every state it reaches. In the link model it is checked when an
+acknowledge arrives (the peer may no longer hit an entry that the command
+covers), and in the pipeline model on every response at the port (no
+translation that an acknowledged shootdown covered). A failed assertion ends
+the search with an error trace and a non-zero exit, and ``make model`` then
+prints the failed property and stops with an error. We confirmed this on a
+copy of the models with one fault planted in each: a link engine that
+acknowledges a remote command without applying it, and a drain of two cycles
+instead of three in the pipeline model. Each run stopped on its no-stale
+assertion within seconds, after 2,351 and 62,941 states, and ``make model``
+failed.
+
 Each model keeps its design choices as constants at the top of the file.
 Changing them as the counterexample tables below say, and running the model
 again, reproduces each counterexample.

@@ -5,6 +5,9 @@ RUMUR ?= rumur
 MODEL_CC ?= gcc
 MODEL_THREADS ?= 4
 
+# the failed property or deadlock, which the trace tail may not reach
+MODEL_WHY = grep -h -m1 -E "failed|[Dd]eadlock" $(MODEL_DIR)/$$m.log || true
+
 .PHONY: model
 
 model: $(foreach m,$(MODELS),$(MODEL_DIR)/$(m))
@@ -12,9 +15,9 @@ model: $(foreach m,$(MODELS),$(MODEL_DIR)/$(m))
 	  echo "model $$m"; \
 	  start=$$SECONDS; \
 	  if ! ( cd $(MODEL_DIR) && ./$$m > $$m.log 2>&1 ); then \
-	    tail -60 $(MODEL_DIR)/$$m.log; echo "model $$m: FAIL"; exit 1; \
+	    tail -60 $(MODEL_DIR)/$$m.log; $(MODEL_WHY); echo "model $$m: FAIL"; exit 1; \
 	  fi; \
-	  grep -q "No error found" $(MODEL_DIR)/$$m.log || { tail -60 $(MODEL_DIR)/$$m.log; echo "model $$m: FAIL"; exit 1; }; \
+	  grep -q "No error found" $(MODEL_DIR)/$$m.log || { tail -60 $(MODEL_DIR)/$$m.log; $(MODEL_WHY); echo "model $$m: FAIL"; exit 1; }; \
 	  grep -E "states, .* rules fired" $(MODEL_DIR)/$$m.log; \
 	  echo "model $$m: pass in $$((SECONDS - start)) s"; \
 	done
