@@ -528,7 +528,8 @@ another, and fails on any result other than PASS unless the README lists the
 job as a failing proof. The other tasks are run by hand with
 ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
 shared, loaded machine, where the default tasks took 355 s of CPU and six
-minutes in all.
+minutes in all before the ``nostale`` job. Its three default tasks took 18
+minutes more on a machine with a load of 40 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -610,6 +611,36 @@ minutes in all.
      - PASS
      - under 1 s
      - ``make formal``
+   * - ``nostale`` ``walks``
+     - At one core, one slice, two local tags and one walk context, with the
+       real core port, crossbar, slice, miss table, tag map, scrubber and
+       engine and a walker stand-in, for one command picked by the solver
+       (a fence, a global or a remote command of any stage and scope): no
+       walk in flight at the command's scope cycle finishes, fills or
+       reaches the miss table with data read before that cycle. Reset may
+       come at any time.
+     - abc pdr, unbounded
+     - PASS
+     - 170 s
+     - ``make formal``
+   * - ``nostale`` ``bmc``
+     - The ``walks`` property, no miss-table answer with such data from the
+       scope cycle on, and no response at the core port with such data (hit
+       or walk answer) from the cycle after the command's completion, from
+       one reset
+     - abc bmc3, bounded, depth 24
+     - PASS
+     - 349 s
+     - ``make formal``
+   * - ``nostale`` ``cover``
+     - Each source completes a command, a marked translation reaches the
+       core through a hit (step 16) and through a walk answer (step 14), a
+       scope cycle restarts a walk with old data, and a lookup hits after a
+       completion
+     - smtbmc boolector, depth 20
+     - PASS
+     - 8 min wall
+     - ``make formal``
    * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
      - Each job reaches its corner cases (listed in its ``.sby`` file).
      - smtbmc, depth 12 to 24
@@ -654,6 +685,26 @@ minutes in all.
      - PASS
      - 1 s
      - by hand
+   * - ``nostale`` ``answers``
+     - The ``walks`` property and no miss-table answer with data read before
+       the scope cycle, reset at any time
+     - abc pdr, unbounded
+     - not closed (the ``walks`` part proved)
+     - stopped after 43 min
+     - by hand
+   * - ``nostale`` ``responses``
+     - No response at the core port with data read before the scope cycle
+       after the completion, with a one-entry miss buffer in place of the
+       miss table and nothing answering misses, reset at any time. Helper
+       invariants: every tag holder and every valid entry holds a tag that
+       is not FREE, a marked entry or queued fill is covered under its tag's
+       present key, and after completion no marked entry has an active tag.
+     - abc pdr, unbounded
+     - not closed (the holder and queue invariants and the first two
+       superpage invariants proved, the way invariants, the superpage
+       completion invariant and the response property open)
+     - stopped after 47 min
+     - by hand
 
 The pair tasks of the link cut the RTL's 1,024-cycle drain counter, and the
 harness lets each drain end at any time from 32 cycles after reset on. The
@@ -665,6 +716,48 @@ within 6, and the two bounds are for that engine. Put together, both sides
 run within 1,056 cycles of the last reset. The side reset last leaves DRAIN
 exactly 1,024 cycles after its reset, the other side has left it by then,
 and both run within 32 cycles more.
+
+The no-stale job puts the units that keep a translation from outliving its
+shootdown into one harness. Its sizes are set for this job only, through the
+guarded size groups of ``abt_defs.vh`` (``formal/nostale/nostale_sizes.f``):
+one core, one slice of two sets of eight ways with two superpage entries, two
+local tags, one walk context and two IDs. The slice owns the even pages. The
+odd pages belong to a slice that is not built, so lookups to them wait, and a
+probe spans at most two pages, so that the slice owns at most one page of it
+as at full size. The solver picks a command record and the start at which we
+follow it.
+
+We follow data rather than entries. A walk result carries a mark bit (the G
+bit of its VS-stage permissions, which the core port's own answers never set)
+when its walk started before the scope cycle of the followed command and was
+not restarted since, and the command covers its context and, for a 4 KiB
+result, its page. The bit travels with the data through the miss table, the
+fill queue, the ways and the superpage array, so one bit follows every copy
+of a stale translation without a model of the array. The walker stand-in
+restarts a walk on a restart mark, never finishes a walk in a cycle that
+marks it, and finishes with a fill only when the slice can take it, as the
+walker does. A G-stage command is taken to cover every V=1 page of its VMID,
+because the stand-in has no GPAs, and a superpage of this build spans the
+whole page space, so it overlaps every range. The environment holds core
+requests and commands until their handshake and reuses a lookup ID only
+after its response. The twin of these properties is the checker
+``abt_nostale_sva``, bound to ``abt_top``. It keeps a record of every walk,
+walk result and landed fill in place of the mark bit, marks in each scope
+cycle the records that the command covers and whose data is older, and checks
+the three properties for every command of every top-level test.
+
+The ``bmc`` task is a bounded result, to depth 24 from one reset. We found
+how deep the shortest stale case lies by planting faults in a copy of the
+RTL. With an engine that never retires, the check fails at step 17: a context
+write and the tag resolve (steps 1 to 5), a lookup that misses (6 to 8), its
+walk and fill (10 to 12), a retiring command started as the fill lands (12)
+and completed four cycles later, and a hit answered after the completion
+(17). With probes that never clear a way it fails at step 21, because a
+probe takes four cycles more than a retirement. Depth 24 holds both with three cycles to spare, and it is
+what a CI run can afford. A retired tag that is swept over both sets and
+allocated again lies deeper. With a sweep that never clears, the check found
+nothing by step 21, so that case is left to the simulation, where the
+checker ``abt_nostale_sva`` follows every command in every top-level test.
 
 Every property proved in a unit job has a twin in the checker bound into
 that unit in ``dv/sva``. The link's pair properties need both ends, and the

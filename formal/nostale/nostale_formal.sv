@@ -870,13 +870,14 @@ module nostale_formal #(
           wire valid = u_slice.u_array.valid_reg[set*NWAY+way];
           wire [LTAG_W-1:0] ltag = entry[`ABT_ENT_LTAG_R];
           wire [VPN_W-1:0] vpn = {entry[`ABT_ENT_TAG_R], set[`ABT_SET_W-1:0], 1'b0};
+          wire stale = valid && entry_marked(entry);
+          wire covered = context_covered(tag_key[ltag]) && page_covered(vpn);
 
           always @(*) begin
             if (past_valid && rst_n) begin
               assert (!valid || !ltag_free[ltag]);
-              assert (!(valid && entry_marked(entry)) ||
-                      (context_covered(tag_key[ltag]) && page_covered(vpn)));
-              assert (!(complete_reg && valid && entry_marked(entry) && tag_active[ltag]));
+              assert (!stale || covered);
+              assert (!(complete_reg && stale && tag_active[ltag]));
             end
           end
         end
@@ -903,12 +904,13 @@ module nostale_formal #(
         wire [VPN_W-1:0] vpn = data[Q_VPN+:VPN_W];
         wire [XL_W-1:0] xlate = data[Q_XLATE+:XL_W];
         wire superpage = xlate[`ABT_XL_SIZE_R] != `ABT_SIZE_4K;
+        wire stale = fill && marked(xlate);
+        wire covered = context_covered(tag_key[ltag]) && (superpage || page_covered(vpn));
 
         always @(*) begin
           if (past_valid && rst_n) begin
             assert (!fill || !ltag_free[ltag]);
-            assert (!(fill && marked(xlate)) ||
-                    (context_covered(tag_key[ltag]) && (superpage || page_covered(vpn))));
+            assert (!stale || covered);
           end
         end
       end
