@@ -66,6 +66,12 @@ Figures from the top-level testbench against the memory model with 150-cycle lat
 | Remote command acknowledge, worst, full load | 40 cycles | 9 cycles | `make tb-shootdown_bound_full_load` |
 | Flush-all acknowledge, worst | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
 | Walk contexts busy at once, reads in flight | 16 | 16 | `make tb-shootdown_bound_full_load` |
+| Scrubber sweep with no lookup load, start to done | about 128 cycles | 130 cycles; a lookup waiting on a retired tag is accepted 128 to 138 cycles after the fence | `make tb-scrub_sweep_idle` |
+| Urgent scrubber sweep, all eight cores issuing lookups, start to done | about 256 cycles | 258 cycles; the waiting lookup is accepted 264 to 266 cycles after the fence | `make tb-scrub_sweep_urgent` |
+| Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles (interface specification) | 355 cycles, 397 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
+| Local tag wait in the tag-map unit bench, under churn | 2 sweeps plus 84 cycles (216 in that bench) | 137 cycles | `make test-ltag_map` |
+| No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes) | unbounded | proved, abc pdr, 170 s | `make formal` |
+| No-stale proof, no covered translation reaches a core after completion (hit or walk answer) | unbounded where it closes | bounded, depth 24 from reset, abc bmc3, 349 s | `make formal` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived | `make mutants` |
 | Mutants of the slice, superpage and walker rows, killed | all | 6 of 6 | `make mutants-ci` |
 | RTL line coverage, all tests | 90% | 100.0% (1,747 of 1,747) | `make coverage` |
@@ -88,11 +94,12 @@ Most cells sit in flop arrays that the plan keeps out of SRAM. The eight 32-entr
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | CI time | A whole `bash .ci/run` took 58 minutes on an 8-CPU machine, about 40 of them in `make coverage`, which rebuilds the four top-level builds with coverage and runs every test again. CI therefore runs longer than the half-hour aim. Sharing the instrumented builds with `make test` would remove the second pass. |
-| open item | `synth` | The synthesis figures are from before placement. The walker step path (context select, G-cache lookup, insertion and read-queue enables) keeps only +109 ps, which wires will take from. Hold fails by at most 30.6 ps at direct flop-to-flop and flop-to-macro endpoints, all short only by the 50 ps clock uncertainty (with none, every path meets hold), and the flow pads them after clock tree synthesis. |
+| open item | CI time | A whole `bash .ci/run` took 58 minutes on an 8-CPU machine before this round added the `nostale` formal job and two sweep tests, and has not been measured since. About 40 of those minutes are in `make coverage`, which rebuilds the four top-level builds with coverage and runs every test again, so CI runs longer than the half-hour aim and would pass the 120-minute limit on a 2-CPU machine. A scheme that takes each test's verdict and coverage from one instrumented run is being built. |
+| open item | `synth` | The synthesis figures are from the tree before this round's scrubber and tag-map changes, and `make synth` has not been run since. They are also from before placement. The walker step path (context select, G-cache lookup, insertion and read-queue enables) keeps only +109 ps, which wires will take from. Hold fails by at most 30.6 ps at direct flop-to-flop and flop-to-macro endpoints, all short only by the 50 ps clock uncertainty (with none, every path meets hold), and the flow pads them after clock tree synthesis. |
 | open item | mutants in CI | CI runs the six rows of the units with their own testbench (slice, superpage, walker). The other 24 rows each need a top-level build and take about half an hour together, so they run in `make mutants` outside CI. |
-| open item | tag wait order | When several cores wait for a local tag, freed tags go to the claiming ports in round-robin order rather than claim order, so a core can wait more than one sweep under heavy churn (worst seen 238 cycles, `make test-ltag_map`). No core waits forever. |
 | open item | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
 | open item | formal | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
-| open item | scrubber speed | The slice reports a scrub read two cycles after its grant, so a sweep takes 3 cycles a set when idle and 4 when urgent (384 to 512 cycles) instead of about 256. |
-| not built | `make pnr` | Place and route of the block (unit by unit, since it is far past 40,000 cells), the gate-level top-level test and the start-from-X reset check in Icarus are not set up yet. |
+| not built | `make pnr` | Place and route of the block unit by unit is being set up. A first layout of `abt_slice` at full size (51,694 cells after synthesis, 16 macros) with a first port budget reached detailed routing with -18.5 ps worst setup slack after global routing and input hold violations, because its port delays were not yet taken against the clock at the unit's own flops. No unit has met the sign-off checks yet, and the gate-level top-level test and the start-from-X reset check in Icarus have not been run. |
+| open item | no-stale proof depth | The `nostale` job proves the walk property unbounded. The full property (no response at a core port with covered data from the cycle after the command's completion) is checked only to depth 24 from reset. The shortest stale cases found by planted faults lie at step 17 (a tag never retired) and step 21 (a probe that never clears), so depth 24 covers a command's scope, probe and drain, the three-cycle lookup and the fill with three cycles to spare. A retired tag that is swept and allocated again lies deeper and is left to the concurrent twin `abt_nostale_sva`, which runs in every top-level test. The unbounded attempts at the full property did not close (verification plan, formal table). |
+| open item | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which can add a sweep. The top-level tests never come near the bound (worst 355 cycles). |
+| open item | `$past` in generate loops | Verilator 5.052 gave wrong values for `$past()` of a net declared inside a generate loop for every index but 0. The scrubber checker uses registers instead. Other checkers that use `$past()` inside generate loops may be affected and have not been reviewed for it. |
