@@ -35,6 +35,8 @@ ci: lint elab test qemu-ci formal coverage-ci mutants-ci
 -include dv/qemu/qemu.mk
 -include dv/coverage/coverage.mk
 -include syn/synth.mk
+-include syn/pnr.mk
+-include dv/gate/gate.mk
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))

@@ -16,12 +16,20 @@
 `define ABT_NWAY 8
 `define ABT_WAY_W 3
 `define ABT_NSP 32
+`ifndef ABT_NCTX
 `define ABT_NCTX 16
+`endif
+`ifndef ABT_CTX_W
 `define ABT_CTX_W 4
+`endif
 `define ABT_NLTAG 32
 `define ABT_LTAG_W 5
+`ifndef ABT_ID_W
 `define ABT_ID_W 3
+`endif
+`ifndef ABT_NID
 `define ABT_NID 8
+`endif
 `define ABT_MAX_WALKS_PER_CORE 6
 `endif
 

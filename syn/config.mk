@@ -30,8 +30,23 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION ?= 40
+# Units with many ports for their logic get a die sized by the pin count
+# (about 0.3 um of edge a pin) rather than by the logic, to leave the pins
+# room for access.
+ABT_UTILIZATION_abt_core_port = 8
+ABT_UTILIZATION_abt_xbar = 12
+ABT_UTILIZATION_abt_cmd_regs = 7
+ABT_UTILIZATION_abt_ltag_map = 12
+ABT_UTILIZATION_abt_shootdown = 2
+export CORE_UTILIZATION ?= $(or $(ABT_UTILIZATION_$(ABT_UNIT)),40)
 export PLACE_DENSITY ?= 0.55
+
+# The full miss table (115,000 cells) does not fit this machine's memory in
+# one layout, so it is laid out with four IDs per core (32 entries) and
+# eight walk contexts, which keeps its structure and halves each search.
+ifeq ($(ABT_UNIT),abt_miss_table)
+export VERILOG_DEFINES += -D ABT_NID=4 -D ABT_ID_W=2 -D ABT_NCTX=8 -D ABT_CTX_W=3
+endif
 
 ifeq ($(ABT_UNIT),abt_top)
 # Keep the slice, walker and map hierarchy so ABC maps each unit once
@@ -43,4 +58,5 @@ else
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
+export POST_FINAL_REPORT_TCL = $(ABT_ROOT)/syn/pnr_signoff.tcl
 endif

@@ -1,7 +1,7 @@
 # Full-size synthesis with the OpenROAD flow, then timing at both corners
 SYNTH_DIR ?= $(abspath $(BUILD))/synth
 SYNTH_CONFIG := $(CURDIR)/syn/config.mk
-SYNTH_RESULTS = $(SYNTH_DIR)/results/asap7/aberlour_tlb/base
+SYNTH_RESULTS = $(SYNTH_DIR)/results/asap7/abt_top/base
 STA ?= sta
 ORFS = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(SYNTH_DIR)
