@@ -12,6 +12,13 @@ set clk_uncertainty 50
 create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty $clk_uncertainty [get_clocks core_clock]
 
+# A unit is timed with its clock tree built, so its own skew is in the
+# timing. Its hold uncertainty covers only the skew between unit trees,
+# which the block's clock tree must keep within 20 ps.
+if {$design != "abt_top"} {
+  set_clock_uncertainty -hold 20 [get_clocks core_clock]
+}
+
 # Set the budget of a group of ports. An input's max delay is the time the
 # driving unit takes before the port, and an output's max delay is the time
 # the receiving unit needs after it.
@@ -31,20 +38,22 @@ proc budget {ports dir max min} {
 
 # Split the cycle at one time on a net between two units. The driving unit
 # must deliver by then and the receiving unit has the rest, so that the two
-# together never take more than the cycle. Both sides take the same 20 ps
-# minimum, a fast-corner clock-to-output, for hold.
+# together never take more than the cycle. For hold, the driving unit's
+# minimum of 30 ps plus the 20 ps hold uncertainty guarantees the 50 ps that
+# the receiving unit assumes.
 proc split_cycle {from from_ports to to_ports time} {
   global design clk_period clk_uncertainty
   if {$design == $from} {
-    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 20
+    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 30
   }
   if {$design == $to} {
-    budget $to_ports in $time 20
+    budget $to_ports in $time 50
   }
 }
 
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set outputs [all_outputs]
+set block_outputs {}
 
 # Block ports. The core request ready is a same-cycle grant, so its
 # input-to-output path gets what the two external budgets leave.
@@ -54,29 +63,42 @@ if {$design == "abt_top"} {
 } else {
   # Unit ports meet at mid-cycle unless a split below says otherwise. Ports
   # that are block ports, and the reset, keep the block budget.
-  budget $inputs in 1225 20
-  budget $outputs out 1225 20
+  budget $inputs in 1225 50
+  budget $outputs out 1225 30
   budget rst_n in 600 50
 }
 if {$design == "abt_core_port"} {
   budget {s_req_*} in 600 50
-  budget {s_req_ready m_rsp_valid m_rsp_id m_rsp_kind m_rsp_hit m_rsp_xlate* m_rsp_fault*
-    m_rsp_implicit m_rsp_gpa*} out 600 50
+  set block_outputs {s_req_ready m_rsp_valid m_rsp_id* m_rsp_kind* m_rsp_hit m_rsp_xlate*
+    m_rsp_fault* m_rsp_implicit m_rsp_gpa*}
 }
 if {$design == "abt_pte_port"} {
   budget {m_axi_*} in 600 50
-  budget {m_axi_*} out 600 50
+  set block_outputs {m_axi_*}
 }
 if {$design == "abt_cmd_regs"} {
   budget {s_axil_*} in 600 50
-  budget {s_axil_* irq} out 600 50
+  set block_outputs {s_axil_* irq}
 }
 if {$design == "abt_xlink"} {
   budget {m_xlink_* s_xlink_*} in 600 50
-  budget {m_xlink_* s_xlink_*} out 600 50
+  set block_outputs {m_xlink_* s_xlink_*}
 }
 if {$design == "abt_shootdown"} {
-  budget {l1_inv_*} out 600 50
+  set block_outputs {l1_inv_*}
+}
+budget $block_outputs out 600 50
+
+# Reset exception. A unit output that another unit reads is gated by the
+# reset, but it can change late only in the cycle that reset asserts, and
+# every flop it reaches is reset in that same cycle (or holds data that a
+# reset valid bit qualifies). Block outputs stay timed from the reset,
+# because the link partner is not reset with the block.
+if {$design != "abt_top"} {
+  set unit_outputs [delete_from_list $outputs [get_ports -quiet $block_outputs]]
+  if {[llength $unit_outputs] > 0} {
+    set_false_path -from [get_ports rst_n] -to $unit_outputs
+  }
 }
 
 # The splits below follow the worst path through each net in a timing run of
@@ -103,7 +125,7 @@ split_cycle abt_scrubber {scr_urgent} abt_xbar {scr_urgent} 400
 # ports, and straight to the miss table.
 split_cycle abt_slice {res_*} abt_miss_table {res_*} 400
 if {$design == "abt_core_port"} {
-  budget {res_valid res_hit res_xlate*} in 1100 20
+  budget {res_valid res_hit res_xlate*} in 1100 50
 }
 
 # Restart marks cancel a waiting walk response in the same cycle, and the
@@ -131,7 +153,7 @@ split_cycle abt_ltag_map {ret_mask*} abt_slice {ret_mask*} 1620
 split_cycle abt_ltag_map {ret_mask*} abt_core_port {ret_mask*} 1620
 split_cycle abt_shootdown {vsc_clr_mask*} abt_walk_cache_vs {clr_mask*} 1620
 if {$design == "abt_walk_cache_vs"} {
-  budget {clr_mask*} in 1720 20
+  budget {clr_mask*} in 1720 50
 }
 split_cycle abt_walker {wd_valid wd_fill} abt_miss_table {wd_valid wd_fill} 1500
 
@@ -190,9 +212,9 @@ split_cycle abt_miss_table {prot_mask*} abt_shootdown {prot_mask*} 850
 # (600 ps after the port), with the fault decode in abt_top on the valid.
 # The G cache's clears pass an OR with the flush in abt_top.
 if {$design == "abt_cmd_regs"} {
-  budget {fe_fault* fe_implicit* fe_gpa*} in 1850 20
-  budget {fe_valid*} in 1900 20
+  budget {fe_fault* fe_implicit* fe_gpa*} in 1850 50
+  budget {fe_valid*} in 1900 50
 }
 if {$design == "abt_walk_cache_g"} {
-  budget {clr_valid clr_vmid_en clr_gpa_en} in 1300 20
+  budget {clr_valid clr_vmid_en clr_gpa_en} in 1300 50
 }
