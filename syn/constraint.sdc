@@ -12,39 +12,46 @@ set clk_uncertainty 50
 create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty $clk_uncertainty [get_clocks core_clock]
 
-# A unit is timed with its clock tree built, so its own skew is in the
-# timing. Its hold uncertainty covers only the skew between unit trees,
-# which the block's clock tree must keep within 20 ps.
+# A unit's ports are timed against the clock as it reaches the unit's own
+# flops (the first register's clock pin), because the block's clock tree
+# gives every unit the same insertion delay. The whole block is timed
+# against the ideal clock.
+set io_reference {}
 if {$design != "abt_top"} {
-  set_clock_uncertainty -hold 20 [get_clocks core_clock]
+  set io_reference [lindex [all_registers -clock_pins] 0]
 }
 
 # Set the budget of a group of ports. An input's max delay is the time the
 # driving unit takes before the port, and an output's max delay is the time
 # the receiving unit needs after it.
 proc budget {ports dir max min} {
+  global io_reference
   set ports [get_ports -quiet $ports]
   if {[llength $ports] == 0} {
     return
   }
+  set reference {}
+  if {$io_reference != ""} {
+    set reference [list -reference_pin $io_reference]
+  }
   if {$dir == "in"} {
-    set_input_delay -max $max -clock core_clock $ports
-    set_input_delay -min $min -clock core_clock $ports
+    set_input_delay -max $max -clock core_clock {*}$reference $ports
+    set_input_delay -min $min -clock core_clock {*}$reference $ports
   } else {
-    set_output_delay -max $max -clock core_clock $ports
-    set_output_delay -min $min -clock core_clock $ports
+    set_output_delay -max $max -clock core_clock {*}$reference $ports
+    set_output_delay -min $min -clock core_clock {*}$reference $ports
   }
 }
 
 # Split the cycle at one time on a net between two units. The driving unit
 # must deliver by then and the receiving unit has the rest, so that the two
 # together never take more than the cycle. For hold, the driving unit's
-# minimum of 30 ps plus the 20 ps hold uncertainty guarantees the 50 ps that
-# the receiving unit assumes.
+# minimum of 0 ps plus the 50 ps uncertainty guarantees the 50 ps that the
+# receiving unit assumes.
 proc split_cycle {from from_ports to to_ports time} {
   global design clk_period clk_uncertainty
   if {$design == $from} {
-    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 30
+    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 0
   }
   if {$design == $to} {
     budget $to_ports in $time 50
@@ -64,7 +71,7 @@ if {$design == "abt_top"} {
   # Unit ports meet at mid-cycle unless a split below says otherwise. Ports
   # that are block ports, and the reset, keep the block budget.
   budget $inputs in 1225 50
-  budget $outputs out 1225 30
+  budget $outputs out 1225 0
   budget rst_n in 600 50
 }
 if {$design == "abt_core_port"} {
