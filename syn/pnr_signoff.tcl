@@ -30,11 +30,11 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $signoff "unrouted $unrouted"
 
-# Logic cells and macros, without fillers, taps and decaps
-set physical [find_physical_only_masters]
+# Logic cells and macros, without fillers, taps and end caps
 set cells 0
 foreach inst [[ord::get_db_block] getInsts] {
-  if {[$inst getMaster] ni $physical} {
+  set master [$inst getMaster]
+  if {![$master isFiller] && [$master getType] ni {CORE_WELLTAP CORE_SPACER ENDCAP}} {
     incr cells
   }
 }
