@@ -47,6 +47,9 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 | `make coverage` | Line, branch and cover-point coverage of every test |
 | `make mutants` | All 30 mutant rows, each on its own copy of the tree |
 | `make synth` | OpenROAD flow synthesis for ASAP7 and a timing report at 400 MHz |
+| `make pnr` | Place and route unit by unit with the OpenROAD flow (outside CI), each unit from `syn/config.mk` and `syn/constraint.sdc`, checked by `syn/pnr_check.py` |
+| `make gate-reset` | Reset from X in Icarus on the `make synth` netlist, failing on any unknown control output |
+| `make gate-test` | One top-level test (`tb-smoke` by default) in Verilator on the `make synth` netlist |
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
 
@@ -99,7 +102,7 @@ Most cells sit in flop arrays that the plan keeps out of SRAM. The eight 32-entr
 | open item | mutants in CI | CI runs the six rows of the units with their own testbench (slice, superpage, walker). The other 24 rows each need a top-level build and take about half an hour together, so they run in `make mutants` outside CI. |
 | open item | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
 | open item | formal | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
-| not built | `make pnr` | Place and route of the block unit by unit is being set up. A first layout of `abt_slice` at full size (51,694 cells after synthesis, 16 macros) with a first port budget reached detailed routing with -18.5 ps worst setup slack after global routing and input hold violations, because its port delays were not yet taken against the clock at the unit's own flops. No unit has met the sign-off checks yet, and the gate-level top-level test and the start-from-X reset check in Icarus have not been run. |
+| not built | `make pnr`, `make gate-reset`, `make gate-test` | The unit layouts, the gate-level test and the reset-from-X check are set up but none has passed yet. The units are laid out one by one (`abt_slice`, `abt_miss_table` at a reduced ID and context count set in the flow config, `abt_walker`, `abt_cmd_regs`, `abt_shootdown`, `abt_ltag_map`, both walk caches, `abt_xlink`, `abt_core_port`, `abt_pte_port`, `abt_xbar`, `abt_scrubber`), because the block is far past what one layout can route here. A first layout of `abt_slice` at full size (51,694 cells after synthesis, 16 macros), with a first port budget that did not yet take port delays against the clock at the unit's own flops, showed -18.5 ps worst setup slack after global routing and input hold violations. The gate-level targets need the `make synth` netlist of the current tree, which has not been built. |
 | open item | no-stale proof depth | The `nostale` job proves the walk property unbounded. The full property (no response at a core port with covered data from the cycle after the command's completion) is checked only to depth 24 from reset. The shortest stale cases found by planted faults lie at step 17 (a tag never retired) and step 21 (a probe that never clears), so depth 24 covers a command's scope, probe and drain, the three-cycle lookup and the fill with three cycles to spare. A retired tag that is swept and allocated again lies deeper and is left to the concurrent twin `abt_nostale_sva`, which runs in every top-level test. The unbounded attempts at the full property did not close (verification plan, formal table). |
 | open item | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which can add a sweep. The top-level tests never come near the bound (worst 355 cycles). |
 | open item | `$past` in generate loops | Verilator 5.052 gave wrong values for `$past()` of a net declared inside a generate loop for every index but 0. The scrubber checker uses registers instead. Other checkers that use `$past()` inside generate loops may be affected and have not been reviewed for it. |
