@@ -59,9 +59,4 @@ export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 export POST_FINAL_REPORT_TCL = $(ABT_ROOT)/syn/pnr_signoff.tcl
-# ABC sees a unit's ports as arriving at the clock edge and leaving at the
-# next one, so a path between two ports that the SDC gives a few hundred ps
-# looks to it like a whole cycle. Mapping for half a cycle makes it build
-# those paths for depth (the clock itself stays at 2,500 ps).
-export ABC_CLOCK_PERIOD_IN_PS = 1250
 endif
