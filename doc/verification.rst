@@ -528,8 +528,9 @@ another, and fails on any result other than PASS unless the README lists the
 job as a failing proof. The other tasks are run by hand with
 ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
 shared, loaded machine, where the default tasks took 355 s of CPU and six
-minutes in all before the ``nostale`` job. Its three default tasks took 18
-minutes more on a machine with a load of 40 on eight cores.
+minutes in all before the ``nostale`` job. Its three default tasks took
+131 s of CPU more, and 18 minutes on a machine with a load of 40 on eight
+cores.
 
 .. list-table::
    :header-rows: 1
@@ -621,7 +622,7 @@ minutes more on a machine with a load of 40 on eight cores.
        come at any time.
      - abc pdr, unbounded
      - PASS
-     - 170 s
+     - 26 s
      - ``make formal``
    * - ``nostale`` ``bmc``
      - The ``walks`` property, no miss-table answer with such data from the
@@ -630,7 +631,7 @@ minutes more on a machine with a load of 40 on eight cores.
        one reset
      - abc bmc3, bounded, depth 24
      - PASS
-     - 349 s
+     - 53 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
@@ -639,7 +640,7 @@ minutes more on a machine with a load of 40 on eight cores.
        completion
      - smtbmc boolector, depth 20
      - PASS
-     - 8 min wall
+     - 52 s
      - ``make formal``
    * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
      - Each job reaches its corner cases (listed in its ``.sby`` file).
