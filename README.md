@@ -73,8 +73,8 @@ Figures from the top-level testbench against the memory model with 150-cycle lat
 | Urgent scrubber sweep, all eight cores issuing lookups, start to done | about 256 cycles | 258 cycles; the waiting lookup is accepted 264 to 266 cycles after the fence | `make tb-scrub_sweep_urgent` |
 | Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles (interface specification) | 355 cycles, 397 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
 | Local tag wait in the tag-map unit bench, under churn | 2 sweeps plus 84 cycles (216 in that bench) | 137 cycles | `make test-ltag_map` |
-| No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes) | unbounded | proved, abc pdr, 170 s | `make formal` |
-| No-stale proof, no covered translation reaches a core after completion (hit or walk answer) | unbounded where it closes | bounded, depth 24 from reset, abc bmc3, 349 s | `make formal` |
+| No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes) | unbounded | proved, abc pdr, 26 s CPU | `make formal` |
+| No-stale proof, no covered translation reaches a core after completion (hit or walk answer) | unbounded where it closes | bounded, depth 24 from reset, abc bmc3, 53 s CPU | `make formal` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived | `make mutants` |
 | Mutants of the slice, superpage and walker rows, killed | all | 6 of 6 | `make mutants-ci` |
 | RTL line coverage, all tests | 90% | 100.0% (1,747 of 1,747) | `make coverage` |
