@@ -15,7 +15,9 @@
 `define ABT_SET_W 7
 `define ABT_NWAY 8
 `define ABT_WAY_W 3
+`ifndef ABT_NSP
 `define ABT_NSP 32
+`endif
 `ifndef ABT_NCTX
 `define ABT_NCTX 16
 `endif
