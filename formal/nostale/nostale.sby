@@ -12,6 +12,9 @@ bmc : default
 cover : default
 answers
 responses
+walks2
+bmc2
+cover2
 
 [options]
 walks: mode prove
@@ -21,6 +24,11 @@ bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 20
+walks2: mode prove
+bmc2: mode bmc
+bmc2: depth 24
+cover2: mode cover
+cover2: depth 24
 
 [engines]
 walks: abc pdr
@@ -28,6 +36,9 @@ answers: abc pdr
 responses: abc pdr
 bmc: abc bmc3
 cover: smtbmc boolector
+walks2: abc pdr
+bmc2: abc bmc3
+cover2: smtbmc boolector
 
 [script]
 walks: read_slang -F nostale_sizes.f -G CHECK_ANSWERS=0 -G CHECK_RESPONSES=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
@@ -35,6 +46,9 @@ answers: read_slang -F nostale_sizes.f -G CHECK_RESPONSES=0 --top nostale_formal
 responses: read_slang -F nostale_sizes.f -G MISS_TABLE=0 -G CHECK_ANSWERS=0 -G CHECK_LEMMAS=1 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
 bmc: read_slang -F nostale_sizes.f -G ANY_RESET=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
 cover: read_slang -F nostale_sizes.f -G ANY_RESET=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
+walks2: read_slang -F nostale_sizes2.f -G CHECK_ANSWERS=0 -G CHECK_RESPONSES=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
+bmc2: read_slang -F nostale_sizes2.f -G ANY_RESET=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
+cover2: read_slang -F nostale_sizes2.f -G ANY_RESET=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
 prep -top nostale_formal
 flatten
 # Map the RAM models to flops and split wide cells, so that the unread entry
@@ -61,4 +75,5 @@ abt_core_port.v rtl/abt_core_port.v
 abt_miss_age.v rtl/abt_miss_age.v
 abt_miss_table.v rtl/abt_miss_table.v
 nostale_sizes.f formal/nostale/nostale_sizes.f
+nostale_sizes2.f formal/nostale/nostale_sizes2.f
 nostale_formal.sv formal/nostale/nostale_formal.sv

@@ -203,7 +203,7 @@ module nostale_formal #(
     end
   endgenerate
 
-  // Crossbar and slice
+  // Crossbar and slices
   wire [NSLICE-1:0] sl_lk_valid;
   wire [NSLICE*CORE_W-1:0] sl_lk_core;
   wire [NSLICE*VPN_W-1:0] sl_lk_vpn;
@@ -299,48 +299,52 @@ module nostale_formal #(
       .sl_scr_grant(sl_scr_grant)
   );
 
-  abt_slice #(
-      .SLICE_ID(0)
-  ) u_slice (
-      .clk(clk),
-      .rst_n(rst_n),
-      .lk_valid(sl_lk_valid[0]),
-      .lk_core(sl_lk_core),
-      .lk_id(sl_lk_id),
-      .lk_vpn(sl_lk_vpn),
-      .lk_ltag(sl_lk_ltag),
-      .mnt_req(mnt_req[0]),
-      .mnt_grant(sl_mnt_grant[0]),
-      .scr_grant(sl_scr_grant[0]),
-      .scr_set(scr_set),
-      .scr_mask(scr_mask),
-      .scr_done(scr_done[0]),
-      .res_valid(res_valid[0]),
-      .res_core(res_core),
-      .res_id(res_id),
-      .res_hit(res_hit[0]),
-      .res_vpn(res_vpn),
-      .res_ltag(res_ltag),
-      .res_xlate(res_xlate),
-      .fill_valid(fill_valid[0]),
-      .fill_ready(fill_ready[0]),
-      .fill_ctx(fill_ctx),
-      .fill_ltag(fill_ltag),
-      .fill_vpn(fill_vpn),
-      .fill_xlate(fill_xlate),
-      .fill_done(fill_done[0]),
-      .fill_done_ctx(fill_done_ctx),
-      .prb_valid(prb_valid[0]),
-      .prb_ready(prb_ready[0]),
-      .prb_mask(prb_mask),
-      .prb_vpn(prb_vpn),
-      .prb_pages(prb_pages),
-      .prb_done(prb_done[0]),
-      .ret_mask(ret_mask),
-      .flush_all(flush_all),
-      .ltag_active(ltag_active),
-      .hold_mask(slice_hold)
-  );
+  generate
+    for (c = 0; c < NSLICE; c = c + 1) begin : g_slice
+      abt_slice #(
+          .SLICE_ID(c)
+      ) u_slice (
+          .clk(clk),
+          .rst_n(rst_n),
+          .lk_valid(sl_lk_valid[c]),
+          .lk_core(sl_lk_core[c*CORE_W+:CORE_W]),
+          .lk_id(sl_lk_id[c*ID_W+:ID_W]),
+          .lk_vpn(sl_lk_vpn[c*VPN_W+:VPN_W]),
+          .lk_ltag(sl_lk_ltag[c*LTAG_W+:LTAG_W]),
+          .mnt_req(mnt_req[c]),
+          .mnt_grant(sl_mnt_grant[c]),
+          .scr_grant(sl_scr_grant[c]),
+          .scr_set(scr_set[c*`ABT_SET_W+:`ABT_SET_W]),
+          .scr_mask(scr_mask),
+          .scr_done(scr_done[c]),
+          .res_valid(res_valid[c]),
+          .res_core(res_core[c*CORE_W+:CORE_W]),
+          .res_id(res_id[c*ID_W+:ID_W]),
+          .res_hit(res_hit[c]),
+          .res_vpn(res_vpn[c*VPN_W+:VPN_W]),
+          .res_ltag(res_ltag[c*LTAG_W+:LTAG_W]),
+          .res_xlate(res_xlate[c*XL_W+:XL_W]),
+          .fill_valid(fill_valid[c]),
+          .fill_ready(fill_ready[c]),
+          .fill_ctx(fill_ctx),
+          .fill_ltag(fill_ltag),
+          .fill_vpn(fill_vpn),
+          .fill_xlate(fill_xlate),
+          .fill_done(fill_done[c]),
+          .fill_done_ctx(fill_done_ctx[c*CTX_W+:CTX_W]),
+          .prb_valid(prb_valid[c]),
+          .prb_ready(prb_ready[c]),
+          .prb_mask(prb_mask),
+          .prb_vpn(prb_vpn),
+          .prb_pages(prb_pages),
+          .prb_done(prb_done[c]),
+          .ret_mask(ret_mask),
+          .flush_all(flush_all),
+          .ltag_active(ltag_active),
+          .hold_mask(slice_hold[c*NTAG+:NTAG])
+      );
+    end
+  endgenerate
 
   // Walk starts and results
   wire ws_valid;
@@ -552,7 +556,7 @@ module nostale_formal #(
   wire [LTAG_W-1:0] done_ltag = walk_ltag_reg[done_ctx];
   wire [VPN_W-1:0] done_vpn = walk_vpn_reg[done_ctx];
   wire done_fill_need = done_fault == `ABT_FAULT_NONE && ltag_active[done_ltag];
-  wire done_slice_ready = done_vpn[`ABT_SLICE_W-1:0] == 0 && fill_ready[0];
+  wire [`ABT_SLICE_W-1:0] done_slice = done_vpn[`ABT_SLICE_W-1:0];
   wire done_superpage = done_xlate[`ABT_XL_SIZE_R] != `ABT_SIZE_4K;
   wire done_marked = walk_old_reg[done_ctx] && walk_context_reg[done_ctx] &&
       (done_superpage || walk_page_reg[done_ctx]);
@@ -562,6 +566,15 @@ module nostale_formal #(
       assign walk_mark[c] = rs_valid && rs_mask[walk_ltag_reg[c]];
     end
   endgenerate
+
+  // the page's own slice takes the fill, and a page with no slice never fills
+  reg done_slice_ready;
+  always @(*) begin
+    done_slice_ready = 1'b0;
+    for (k = 0; k < NSLICE; k = k + 1) begin
+      if (done_slice == k[`ABT_SLICE_W-1:0]) done_slice_ready = fill_ready[k];
+    end
+  end
 
   assign ws_ready = rst_n;
   assign mr_ltag = ws_ltag;
@@ -582,7 +595,12 @@ module nostale_formal #(
   end
 
   assign wd_xlate = result;
-  assign fill_valid[0] = wd_fill && done_vpn[`ABT_SLICE_W-1:0] == 0;
+  generate
+    for (c = 0; c < NSLICE; c = c + 1) begin : g_fill
+      assign fill_valid[c] = wd_fill && done_slice == c;
+    end
+  endgenerate
+
   assign fill_ctx = done_ctx;
   assign fill_ltag = done_ltag;
   assign fill_vpn = done_vpn;
@@ -668,6 +686,23 @@ module nostale_formal #(
       reg miss_valid_reg;
       reg [LTAG_W-1:0] miss_ltag_reg;
       reg [VPN_W-1:0] miss_vpn_reg;
+      reg miss_now;
+      reg [LTAG_W-1:0] miss_ltag;
+      reg [VPN_W-1:0] miss_vpn;
+
+      // lowest slice with a miss this cycle
+      always @(*) begin
+        miss_now  = 1'b0;
+        miss_ltag = {LTAG_W{1'b0}};
+        miss_vpn  = {VPN_W{1'b0}};
+        for (k = NSLICE - 1; k >= 0; k = k - 1) begin
+          if (res_valid[k] && !res_hit[k]) begin
+            miss_now  = 1'b1;
+            miss_ltag = res_ltag[k*LTAG_W+:LTAG_W];
+            miss_vpn  = res_vpn[k*VPN_W+:VPN_W];
+          end
+        end
+      end
 
       // one slice miss waits for its walk and holds its tag
       always @(posedge clk) begin
@@ -675,10 +710,10 @@ module nostale_formal #(
           miss_valid_reg <= 1'b0;
         end else if (ws_valid) begin
           miss_valid_reg <= 1'b0;
-        end else if (res_valid[0] && !res_hit[0] && !miss_valid_reg) begin
+        end else if (miss_now && !miss_valid_reg) begin
           miss_valid_reg <= 1'b1;
-          miss_ltag_reg  <= res_ltag;
-          miss_vpn_reg   <= res_vpn;
+          miss_ltag_reg  <= miss_ltag;
+          miss_vpn_reg   <= miss_vpn;
         end
       end
 
@@ -708,6 +743,16 @@ module nostale_formal #(
     end
   endgenerate
 
+  // slices whose finished fill is of each context
+  reg [NCTX*NSLICE-1:0] fill_done_hit;
+  always @(*) begin
+    for (k = 0; k < NCTX; k = k + 1) begin
+      for (i = 0; i < NSLICE; i = i + 1) begin
+        fill_done_hit[k*NSLICE+i] = fill_done_ctx[i*CTX_W+:CTX_W] == k[CTX_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_pending_reg <= {NCTX{1'b0}};
@@ -715,7 +760,7 @@ module nostale_formal #(
       for (k = 0; k < NCTX; k = k + 1) begin
         if (wd_fill && done_ctx == k) begin
           fill_pending_reg[k] <= 1'b1;
-        end else if (fill_done[0] && fill_done_ctx == k) begin
+        end else if (|(fill_done & fill_done_hit[k*NSLICE+:NSLICE])) begin
           fill_pending_reg[k] <= 1'b0;
         end
       end
@@ -860,69 +905,91 @@ module nostale_formal #(
 
   generate
     if (CHECK_LEMMAS != 0) begin : g_lemmas
+      genvar slice;
       genvar set;
       genvar way;
       genvar place;
+      genvar core;
 
-      for (set = 0; set < NSET; set = set + 1) begin : g_set
-        for (way = 0; way < NWAY; way = way + 1) begin : g_way
-          wire [`ABT_ENT_W-1:0] entry = u_slice.u_array.g_way[way].g_half[0].u_sram.g_model.mem_reg[set];
-          wire valid = u_slice.u_array.valid_reg[set*NWAY+way];
-          wire [LTAG_W-1:0] ltag = entry[`ABT_ENT_LTAG_R];
-          wire [VPN_W-1:0] vpn = {entry[`ABT_ENT_TAG_R], set[`ABT_SET_W-1:0], 1'b0};
-          wire stale = valid && entry_marked(entry);
-          wire covered = context_covered(tag_key[ltag]) && page_covered(vpn);
+      for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_slice
+        for (set = 0; set < NSET; set = set + 1) begin : g_set
+          for (way = 0; way < NWAY; way = way + 1) begin : g_way
+            wire [`ABT_ENT_W-1:0] entry =
+                g_slice[slice].u_slice.u_array.g_way[way].g_half[0].u_sram.g_model.mem_reg[set];
+            wire valid = g_slice[slice].u_slice.u_array.valid_reg[set*NWAY+way];
+            wire [LTAG_W-1:0] ltag = entry[`ABT_ENT_LTAG_R];
+            wire [VPN_W-1:0] vpn = {
+              entry[`ABT_ENT_TAG_R], set[`ABT_SET_W-1:0], slice[`ABT_SLICE_W-1:0]
+            };
+            wire stale = valid && entry_marked(entry);
+            wire covered = context_covered(tag_key[ltag]) && page_covered(vpn);
+
+            always @(*) begin
+              if (past_valid && rst_n) begin
+                assert (!valid || !ltag_free[ltag]);
+                assert (!stale || covered);
+                assert (!(complete_reg && stale && tag_active[ltag]));
+              end
+            end
+          end
+        end
+
+        for (way = 0; way < NSP; way = way + 1) begin : g_superpage
+          wire valid = g_slice[slice].u_slice.u_superpage.valid_reg[way];
+          wire [LTAG_W-1:0] ltag = g_slice[slice].u_slice.u_superpage.ltag_reg[way];
+          wire [XL_W-1:0] xlate = g_slice[slice].u_slice.u_superpage.xlate_reg[way];
 
           always @(*) begin
             if (past_valid && rst_n) begin
               assert (!valid || !ltag_free[ltag]);
-              assert (!stale || covered);
-              assert (!(complete_reg && stale && tag_active[ltag]));
+              assert (!(valid && marked(xlate)) || context_covered(tag_key[ltag]));
+              assert (!(complete_reg && valid && marked(xlate) && tag_active[ltag]));
             end
           end
         end
-      end
 
-      for (way = 0; way < NSP; way = way + 1) begin : g_superpage
-        wire valid = u_slice.u_superpage.valid_reg[way];
-        wire [LTAG_W-1:0] ltag = u_slice.u_superpage.ltag_reg[way];
-        wire [XL_W-1:0] xlate = u_slice.u_superpage.xlate_reg[way];
+        for (place = 0; place < 4; place = place + 1) begin : g_queue
+          wire [`ABT_XL_W+Q_XLATE-1:0] data = g_slice[slice].u_slice.queue_data_reg[place];
+          wire fill = place < g_slice[slice].u_slice.queue_count_reg &&
+              !g_slice[slice].u_slice.queue_probe_reg[place];
+          wire [LTAG_W-1:0] ltag = data[Q_LTAG+:LTAG_W];
+          wire [VPN_W-1:0] vpn = data[Q_VPN+:VPN_W];
+          wire [XL_W-1:0] xlate = data[Q_XLATE+:XL_W];
+          wire superpage = xlate[`ABT_XL_SIZE_R] != `ABT_SIZE_4K;
+          wire stale = fill && marked(xlate);
+          wire covered = context_covered(tag_key[ltag]) && (superpage || page_covered(vpn));
+
+          always @(*) begin
+            if (past_valid && rst_n) begin
+              assert (!fill || !ltag_free[ltag]);
+              assert (!stale || covered);
+            end
+          end
+        end
 
         always @(*) begin
           if (past_valid && rst_n) begin
-            assert (!valid || !ltag_free[ltag]);
-            assert (!(valid && marked(xlate)) || context_covered(tag_key[ltag]));
-            assert (!(complete_reg && valid && marked(xlate) && tag_active[ltag]));
+            assert (!g_slice[slice].u_slice.s1_lookup_reg ||
+                    !ltag_free[g_slice[slice].u_slice.s1_ltag_reg]);
+            assert (!g_slice[slice].u_slice.s2_valid_reg ||
+                    !ltag_free[g_slice[slice].u_slice.s2_ltag_reg]);
           end
         end
       end
 
-      for (place = 0; place < 4; place = place + 1) begin : g_queue
-        wire [`ABT_XL_W+Q_XLATE-1:0] data = u_slice.queue_data_reg[place];
-        wire fill = place < u_slice.queue_count_reg && !u_slice.queue_probe_reg[place];
-        wire [LTAG_W-1:0] ltag = data[Q_LTAG+:LTAG_W];
-        wire [VPN_W-1:0] vpn = data[Q_VPN+:VPN_W];
-        wire [XL_W-1:0] xlate = data[Q_XLATE+:XL_W];
-        wire superpage = xlate[`ABT_XL_SIZE_R] != `ABT_SIZE_4K;
-        wire stale = fill && marked(xlate);
-        wire covered = context_covered(tag_key[ltag]) && (superpage || page_covered(vpn));
-
+      for (core = 0; core < NCORE; core = core + 1) begin : g_core_tag
         always @(*) begin
           if (past_valid && rst_n) begin
-            assert (!fill || !ltag_free[ltag]);
-            assert (!stale || covered);
+            assert (!g_core[core].u_core_port.tag0_valid_reg ||
+                    tag_active[g_core[core].u_core_port.tag0_reg]);
+            assert (!g_core[core].u_core_port.tag1_valid_reg ||
+                    tag_active[g_core[core].u_core_port.tag1_reg]);
           end
         end
       end
 
       always @(*) begin
         if (past_valid && rst_n) begin
-          assert (!u_slice.s1_lookup_reg || !ltag_free[u_slice.s1_ltag_reg]);
-          assert (!u_slice.s2_valid_reg || !ltag_free[u_slice.s2_ltag_reg]);
-          assert (!g_core[0].u_core_port.tag0_valid_reg ||
-                  tag_active[g_core[0].u_core_port.tag0_reg]);
-          assert (!g_core[0].u_core_port.tag1_valid_reg ||
-                  tag_active[g_core[0].u_core_port.tag1_reg]);
           for (k = 0; k < NCTX; k = k + 1) begin
             assert (!(walk_busy_reg[k] || fill_pending_reg[k]) || !ltag_free[walk_ltag_reg[k]]);
           end
@@ -945,5 +1012,30 @@ module nostale_formal #(
       cover (complete_reg && core_res_valid[0] && core_res_hit[0]);
     end
   end
+
+  // With two cores and two slices: a fence of core 1 completes and restarts
+  // a walk with old data, a marked hit reaches core 1 from slice 1, both
+  // slices answer different cores in one cycle, a fill lands in slice 1
+  // inside the scope of a fence of core 0, and core 0 hits in slice 1 after
+  // a fence of core 1 completed.
+  generate
+    if (NCORE > 1 && NSLICE > 1) begin : g_cover_pair
+      wire [CORE_W-1:0] res_core0 = res_core[0+:CORE_W];
+      wire [CORE_W-1:0] res_core1 = res_core[CORE_W+:CORE_W];
+      wire walk_restart = |(walk_busy_reg & walk_old_reg & walk_context_reg & walk_mark);
+      wire res_marked1 = marked(res_xlate[XL_W+:XL_W]);
+
+      always @(*) begin
+        if (past_valid && rst_n) begin
+          cover (complete_now && track_src_reg[1]);
+          cover (scope_now && track_src_reg[1] && walk_restart);
+          cover (!scoped && res_valid[1] && res_hit[1] && res_core1 == 1 && res_marked1);
+          cover (res_valid[0] && res_valid[1] && res_core0 != res_core1);
+          cover (scoped && !complete_reg && track_src_reg[0] && fill_valid[1] && fill_ready[1]);
+          cover (complete_reg && track_src_reg[1] && res_valid[1] && res_hit[1] && res_core1 == 0);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
