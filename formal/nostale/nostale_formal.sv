@@ -400,6 +400,7 @@ module nostale_formal #(
       .sweep_done(sweep_done),
       .sweep_mask(sweep_mask),
       .scr_req(scr_req),
+      .scr_grant(sl_scr_grant),
       .scr_set(scr_set),
       .scr_mask(scr_mask),
       .scr_urgent(scr_urgent),
