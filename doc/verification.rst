@@ -545,7 +545,7 @@ job as a failing proof. The other tasks are run by hand with
 ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
 shared, loaded machine, where the default tasks took 355 s of CPU and six
 minutes in all before the ``nostale`` job. Its three default tasks took
-131 s of CPU more, and 18 minutes on a machine with a load of 40 on eight
+105 s of CPU more, and three minutes on a machine with a load of 20 on eight
 cores.
 
 .. list-table::
@@ -638,7 +638,7 @@ cores.
        come at any time.
      - abc pdr, unbounded
      - PASS
-     - 26 s
+     - 24 s
      - ``make formal``
    * - ``nostale`` ``bmc``
      - The ``walks`` property, no miss-table answer with such data from the
@@ -647,7 +647,7 @@ cores.
        one reset
      - abc bmc3, bounded, depth 24
      - PASS
-     - 53 s
+     - 39 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
@@ -656,7 +656,7 @@ cores.
        completion
      - smtbmc boolector, depth 20
      - PASS
-     - 52 s
+     - 42 s
      - ``make formal``
    * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
      - Each job reaches its corner cases (listed in its ``.sby`` file).
@@ -722,6 +722,29 @@ cores.
        completion invariant and the response property open)
      - stopped after 47 min
      - by hand
+   * - ``nostale`` ``walks2``
+     - The ``walks`` property at two cores and two slices
+     - abc pdr, unbounded
+     - not closed
+     - stopped after 30 min
+     - by hand
+   * - ``nostale`` ``bmc2``
+     - The ``bmc`` properties at two cores and two slices
+     - abc bmc3, bounded, depth 22
+     - PASS
+     - 459 s
+     - by hand
+   * - ``nostale`` ``cover2``
+     - The ``cover`` points at two cores and two slices, and a fence of
+       core 1 that completes (step 7) and that restarts a walk with old data
+       (step 11), a marked hit from slice 1 to core 1 (step 15), both slices
+       answering different cores in one cycle (step 9), a fill into slice 1
+       inside the scope of a fence of core 0 (step 11), and a hit of core 0
+       in slice 1 after a fence of core 1 (step 15)
+     - smtbmc boolector, depth 24
+     - PASS
+     - 714 s
+     - by hand
 
 The pair tasks of the link cut the RTL's 1,024-cycle drain counter, and the
 harness lets each drain end at any time from 32 cycles after reset on. The
@@ -743,6 +766,15 @@ odd pages belong to a slice that is not built, so lookups to them wait, and a
 probe spans at most two pages, so that the slice owns at most one page of it
 as at full size. The solver picks a command record and the start at which we
 follow it.
+
+The tasks whose names end in 2 run the same harness with two cores and two
+slices (``formal/nostale/nostale_sizes2.f``). The second slice owns the odd
+pages, so every page has a slice and a two-page probe reaches both, as at
+full size. This brings in what one core and one slice leave out: the
+crossbar's arbitration between cores, two ports resolving tags at once,
+misses of two cores merging in the miss table, and a fence from one core that
+lands while the other core's lookup, walk or fill is under way in either
+slice.
 
 We follow data rather than entries. A walk result carries a mark bit (the G
 bit of its VS-stage permissions, which the core port's own answers never set)
@@ -770,11 +802,30 @@ write and the tag resolve (steps 1 to 5), a lookup that misses (6 to 8), its
 walk and fill (10 to 12), a retiring command started as the fill lands (12)
 and completed four cycles later, and a hit answered after the completion
 (17). With probes that never clear a way it fails at step 21, because a
-probe takes four cycles more than a retirement. Depth 24 holds both with three cycles to spare, and it is
-what a CI run can afford. A retired tag that is swept over both sets and
-allocated again lies deeper. With a sweep that never clears, the check found
-nothing by step 21, so that case is left to the simulation, where the
-checker ``abt_nostale_sva`` follows every command in every top-level test.
+probe takes four cycles more than a retirement. Depth 24 holds both with
+three cycles to spare, and it is what a CI run can afford. A retired tag that
+is swept over both sets and allocated again lies deeper. With a sweep that
+never clears, the check fails at step 27 (400 s of CPU), beyond the default
+depth, so in CI that case is left to the simulation, where the checker
+``abt_nostale_sva`` follows every command in every top-level test.
+
+The ``bmc2`` task unrolls about 1.7 times the logic of ``bmc`` per step,
+and the steps after 20 are where the solver spends its time. In ten minutes
+of CPU abc bmc3 finishes step 21 (depth 22) but not step 22, and in five
+minutes it finishes step 20. The planted faults fail it at the same steps as at one core, 17 for
+the engine that never retires and 21 for the probes that never clear a way,
+so depth 22 holds both, with no cycle to spare for the probe. With the sweep
+that never clears it finds nothing to depth 22. At 459 s of CPU the task is
+more than a CI run affords, so it is run by hand with ``walks2`` and
+``cover2``, and the default ``bmc`` task covers the pipeline depth at one
+core.
+
+The ``walks2`` task did not close in 30 minutes of CPU, so the walk property
+is proved unbounded at one core and one slice only, and at two cores and two
+slices it is checked to depth 22 by ``bmc2``.
+
+The ``answers`` and ``responses`` rows come from a harness whose scrubber
+grant was left free, and they have not been run since it was connected.
 
 Every property proved in a unit job has a twin in the checker bound into
 that unit in ``dv/sva``. The link's pair properties need both ends, and the

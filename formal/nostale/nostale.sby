@@ -5,7 +5,10 @@
 # reset (the verification plan gives the depth and what it covers). The
 # answers and responses tasks try the other two unbounded and have not
 # closed: answers with the miss table, responses with a one-entry miss
-# buffer in its place and the helper invariants of the harness.
+# buffer in its place and the helper invariants of the harness. The walks2,
+# bmc2 and cover2 tasks repeat walks, bmc and cover with two cores and two
+# slices (nostale_sizes2.f). They take longer than a CI run affords, so they
+# are run by hand.
 [tasks]
 walks : default
 bmc : default
@@ -26,7 +29,7 @@ cover: mode cover
 cover: depth 20
 walks2: mode prove
 bmc2: mode bmc
-bmc2: depth 24
+bmc2: depth 22
 cover2: mode cover
 cover2: depth 24
 
