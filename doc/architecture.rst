@@ -414,6 +414,19 @@ starts the command. A candidate whose covered tags include a protected walk
 (``prot_mask``), or a global command while the link cannot take it, waits
 without a handshake.
 
+The covered tags computed ahead come from the map entries of the cycle before
+the start, so a tag handed out in that cycle is missing from them. The engine
+therefore compares the entries once more in the start cycle, adds every
+ACTIVE tag that matches, and scopes with the union. The protected-walk check
+still reads the early copy, which is safe because a tag that has just been
+handed out has no walk. For example, an SFENCE.VMA for ASID 5 is picked in
+cycle 10 and starts in cycle 12, and core 3 is handed tag 9 for a new ASID 5
+context, ACTIVE from cycle 12. The cover taken in cycle 11 misses tag 9, the
+compare in cycle 12 adds it, and the scope cycle 13 retires it. A tag handed
+out in the start cycle itself is ACTIVE only from the scope cycle on and is
+left out. Nothing holds it before its port loads it at the end of that
+cycle, so every walk and entry under it comes after the accept.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82

@@ -36,11 +36,7 @@ module abt_shootdown #(
     output wire [`ABT_CMD_W-1:0] ls_cmd,
 
     // local tag map
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The map masks engine retirements with its own state, so the active
-    // set is not needed here.
     input wire [`ABT_NLTAG-1:0] ltag_active,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`ABT_NLTAG-1:0] ent_virt,
     input wire [`ABT_NLTAG*`ABT_VMID_W-1:0] ent_vmid,
     input wire [`ABT_NLTAG*`ABT_ASID_W-1:0] ent_asid,
@@ -151,6 +147,7 @@ module abt_shootdown #(
   wire pick_g;
   wire pick_long;
   wire [NTAG-1:0] pick_cover;
+  wire [NTAG-1:0] start_cover;
 
   wire [NSRC-1:0] src_valid;
   wire can_start;
@@ -224,6 +221,29 @@ module abt_shootdown #(
       assign vmid_match = ~pick_vmid_en | pick_host
           | (ent_vmid[t*`ABT_VMID_W+:`ABT_VMID_W] == pick_vmid);
       assign pick_cover[t] = pick_all | (virt_match & asid_match & vmid_match);
+    end
+  endgenerate
+
+  // The candidate's cover comes from the map entries of the cycle before the
+  // start and misses a tag handed out in that cycle, so the start cycle
+  // compares again and adds every matching ACTIVE tag. This compare feeds
+  // only cur_cover_reg, never the start decision.
+  generate
+    for (t = 0; t < NTAG; t = t + 1) begin : g_start_cover
+      wire virt_match;
+      wire asid_match;
+      wire vmid_match;
+
+      assign virt_match = (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_HOST) ? ~ent_virt[t] :
+          ent_virt[t];
+      assign asid_match = ~cand_cmd_reg[`ABT_CMD_ASID_EN]
+          | (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_G)
+          | (ent_asid[t*`ABT_ASID_W+:`ABT_ASID_W] == cand_cmd_reg[`ABT_CMD_ASID_R]);
+      assign vmid_match = ~cand_cmd_reg[`ABT_CMD_VMID_EN]
+          | (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_HOST)
+          | (ent_vmid[t*`ABT_VMID_W+:`ABT_VMID_W] == cand_cmd_reg[`ABT_CMD_VMID_R]);
+      assign start_cover[t] = (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL)
+          | (virt_match & asid_match & vmid_match);
     end
   endgenerate
 
@@ -387,7 +407,7 @@ module abt_shootdown #(
     end else if (start) begin
       cur_src_reg <= cand_src_reg;
       cur_cmd_reg <= cand_cmd_reg;
-      cur_cover_reg <= cand_cover_reg;
+      cur_cover_reg <= cand_cover_reg | (start_cover & ltag_active);
       cur_retire_reg <= cand_retire_reg;
       cur_split_check_reg <= cand_split_check_reg;
     end

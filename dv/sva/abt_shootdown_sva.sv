@@ -76,16 +76,33 @@ module abt_shootdown_sva (
   endclocking
   default disable iff (!rst_n);
 
-  // Source handshakes
+  // Source handshakes. Sampled functions stay out of the generate loops
+  // (Verilator 5.052 evaluates some of them wrongly there), so the loops
+  // compare against registered copies.
+  logic [NCORE-1:0] fn_wait_q;
+  logic [NCORE*CMD_W-1:0] fn_cmd_q;
+  logic [`ABT_NSLICE-1:0] prb_wait_q;
+  logic [`ABT_NLTAG-1:0] prb_mask_q;
+  logic [`ABT_VPN_W-1:0] prb_vpn_q;
+  logic [2:0] prb_pages_q;
+
+  always_ff @(posedge clk) begin
+    fn_wait_q   <= rst_n ? fn_valid & ~fn_ready : '0;
+    fn_cmd_q    <= fn_cmd;
+    prb_wait_q  <= rst_n ? prb_valid & ~prb_ready : '0;
+    prb_mask_q  <= prb_mask;
+    prb_vpn_q   <= prb_vpn;
+    prb_pages_q <= prb_pages;
+  end
+
   genvar c;
   generate
     for (c = 0; c < NCORE; c = c + 1) begin : g_core
       a_fn_ready_valid :
       assert property (fn_ready[c] |-> fn_valid[c]);
       a_fn_hold :
-      assert property (fn_valid[c] && !fn_ready[c] |=> fn_valid[c] && $stable(
-          fn_cmd[c*CMD_W+:CMD_W]
-      ));
+      assert property (fn_wait_q[c] |-> fn_valid[c] &&
+          fn_cmd[c*CMD_W+:CMD_W] == fn_cmd_q[c*CMD_W+:CMD_W]);
       a_fn_done_once :
       assert property (fn_take[c] |=> !fn_take[c] until_with fn_done[c]);
     end
@@ -141,13 +158,8 @@ module abt_shootdown_sva (
   generate
     for (s = 0; s < `ABT_NSLICE; s = s + 1) begin : g_slice
       a_prb_hold :
-      assert property (prb_valid[s] && !prb_ready[s] |=> prb_valid[s] && $stable(
-          prb_mask
-      ) && $stable(
-          prb_vpn
-      ) && $stable(
-          prb_pages
-      ));
+      assert property (prb_wait_q[s] |-> prb_valid[s] && prb_mask == prb_mask_q &&
+          prb_vpn == prb_vpn_q && prb_pages == prb_pages_q);
     end
   endgenerate
 
@@ -193,25 +205,31 @@ module abt_shootdown_sva (
     end
   end
 
-  // Reference scope from the map entries of the scope cycle
+  // Reference scope of a command against the map entries of this cycle
+  function automatic logic [NTAG-1:0] cover_of(logic [CMD_W-1:0] cmd);
+    for (int t = 0; t < NTAG; t++) begin
+      automatic logic asid_ok = !cmd[`ABT_CMD_ASID_EN] ||
+          ent_asid[t*ASID_W+:ASID_W] == cmd[`ABT_CMD_ASID_R];
+      automatic logic vmid_ok = !cmd[`ABT_CMD_VMID_EN] ||
+          ent_vmid[t*VMID_W+:VMID_W] == cmd[`ABT_CMD_VMID_R];
+      case (cmd[`ABT_CMD_STAGE_R])
+        `ABT_STAGE_HOST: cover_of[t] = !ent_virt[t] && asid_ok;
+        `ABT_STAGE_VS: cover_of[t] = ent_virt[t] && vmid_ok && asid_ok;
+        `ABT_STAGE_G: cover_of[t] = ent_virt[t] && vmid_ok;
+        default: cover_of[t] = 1'b1;
+      endcase
+    end
+  endfunction
+
   wire [1:0] stage = open_cmd[`ABT_CMD_STAGE_R];
   logic [NTAG-1:0] ref_cover;
   logic ref_split;
   logic ref_retire;
 
   always_comb begin
+    ref_cover = cover_of(open_cmd);
     ref_split = 1'b0;
     for (int t = 0; t < NTAG; t++) begin
-      automatic logic asid_ok = !open_cmd[`ABT_CMD_ASID_EN] ||
-          ent_asid[t*ASID_W+:ASID_W] == open_cmd[`ABT_CMD_ASID_R];
-      automatic logic vmid_ok = !open_cmd[`ABT_CMD_VMID_EN] ||
-          ent_vmid[t*VMID_W+:VMID_W] == open_cmd[`ABT_CMD_VMID_R];
-      case (stage)
-        `ABT_STAGE_HOST: ref_cover[t] = !ent_virt[t] && asid_ok;
-        `ABT_STAGE_VS: ref_cover[t] = ent_virt[t] && vmid_ok && asid_ok;
-        `ABT_STAGE_G: ref_cover[t] = ent_virt[t] && vmid_ok;
-        default: ref_cover[t] = 1'b1;
-      endcase
       if (ref_cover[t] && (ent_split[t] || (split_valid && split_ltag == t[`ABT_LTAG_W-1:0]))) begin
         ref_split = 1'b1;
       end
@@ -221,8 +239,48 @@ module abt_shootdown_sva (
         (stage == `ABT_STAGE_VS && ref_split);
   end
 
-  // A tag active from the cycle before the handshake on keeps its entry.
-  wire [NTAG-1:0] kept = ltag_active & $past(ltag_active) & $past(ltag_active, 2);
+  // A tag active from the handshake on keeps its entry, so the scope must
+  // hold it when it matches, including a tag handed out in the cycle before
+  // the handshake.
+  logic [NTAG-1:0] active_q;
+  wire [NTAG-1:0] start_fresh;
+  logic [NTAG-1:0] start_window_q;
+  int window_starts;
+  int window_tags;
+  int scope_cycle_tags;
+
+  always_ff @(posedge clk) begin
+    active_q <= rst_n ? ltag_active : '0;
+    start_window_q <= any_take ? start_fresh & cover_of(take_cmd) : '0;
+  end
+
+  assign start_fresh = ltag_active & ~active_q;
+  wire [NTAG-1:0] kept = ltag_active & active_q;
+
+  a_scope_start_window :
+  assert property (rs_valid |-> (start_window_q & ~rs_mask) == '0)
+  else $error("shootdown: tag handed out just before the start is missing from the scope");
+
+  // How often the tests reach the window: tags handed out in the cycle before
+  // a start, and tags handed out in the scope cycle itself, which have no
+  // holder yet and stay out of the scope
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_starts <= 0;
+      window_tags <= 0;
+      scope_cycle_tags <= 0;
+    end else if (rs_valid) begin
+      window_starts <= window_starts + int'(start_window_q != '0);
+      window_tags <= window_tags + $countones(start_window_q);
+      scope_cycle_tags <= scope_cycle_tags + $countones(ltag_active & ~active_q & ref_cover);
+    end
+  end
+
+  final begin
+    $display("FIGURE shootdown_window_starts=%0d", window_starts);
+    $display("FIGURE shootdown_window_tags=%0d", window_tags);
+    $display("FIGURE shootdown_scope_cycle_tags=%0d", scope_cycle_tags);
+  end
 
   a_scope_marks :
   assert property (rs_valid |-> ((rs_mask ^ ref_cover) & kept) == '0 &&
