@@ -135,6 +135,16 @@ module abt_miss_table_sva #(
     end
   end
 
+  // Registered copies for the loops below, which must not use sampled
+  // functions (Verilator 5.052 evaluates some of them wrongly there)
+  logic [NCORE-1:0] wr_wait_q;
+  logic [NCORE*`ABT_ID_W-1:0] wr_id_q;
+
+  always_ff @(posedge clk) begin
+    wr_wait_q <= rst_n ? wr_valid & ~wr_ack : '0;
+    wr_id_q   <= wr_id;
+  end
+
   // Misses in and responses out
   generate
     for (genvar s = 0; s < NSLICE; s++) begin : g_slice
@@ -173,9 +183,8 @@ module abt_miss_table_sva #(
           shadow_key[{c[`ABT_CORE_W-1:0], wr_id[c*`ABT_ID_W+:`ABT_ID_W]}][`ABT_VPN_W-1:0]);
       // only a restart mark may withdraw a response
       a_response_held :
-      assert property (wr_valid[c] && !wr_ack[c] |=> (wr_valid[c] && $stable(
-          wr_id[c*`ABT_ID_W+:`ABT_ID_W]
-      )) || rs_valid);
+      assert property (wr_wait_q[c] |-> (wr_valid[c] &&
+          wr_id[c*`ABT_ID_W+:`ABT_ID_W] == wr_id_q[c*`ABT_ID_W+:`ABT_ID_W]) || rs_valid);
       a_owned_cap :
       assert property (owned_reg[c] <= `ABT_MAX_WALKS_PER_CORE);
     end

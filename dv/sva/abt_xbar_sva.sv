@@ -65,9 +65,19 @@ module abt_xbar_sva (
       a_lk_no_waste :
       assert property (|target && !mnt_req[s] && !sl_scr_grant[s] |-> sl_lk_valid[s]);
 
-      // urgent scrub gets one of every two slots
+      // urgent scrub gets one of every two slots. Registered copies stand in
+      // for a sequence and $past here, because Verilator 5.052 never fails
+      // a property with a multi-cycle antecedent and an OR after it.
+      logic urgent_q;
+      logic scr_grant_q;
+
+      always_ff @(posedge clk) begin
+        urgent_q <= rst_n && urgent;
+        scr_grant_q <= sl_scr_grant[s];
+      end
+
       a_scr_urgent :
-      assert property (urgent ##1 urgent |-> sl_scr_grant[s] || $past(sl_scr_grant[s]));
+      assert property (urgent && urgent_q |-> sl_scr_grant[s] || scr_grant_q);
     end
 
     for (c = 0; c < NCORE; c = c + 1) begin : g_core
