@@ -161,8 +161,11 @@ module abt_scrubber_sva (
     );
 
   // Longest finished sweep of each kind, for the test logs. A sweep is urgent
-  // when scr_urgent is high in all its cycles and idle when it is low in all.
-  int sweep_max_idle = -1;
+  // when scr_urgent is high in all its cycles and ordinary when it is low in
+  // all. An ordinary sweep is an idle sweep (130 cycles) only when no slot
+  // was refused, so its refused slots are printed with it.
+  int sweep_max_ordinary = -1;
+  int sweep_max_ordinary_refused = 0;
   int sweep_max_urgent = -1;
 
   always_ff @(posedge clk) begin
@@ -170,15 +173,20 @@ module abt_scrubber_sva (
       if (urgent_all && scr_urgent && sweep_cycles > sweep_max_urgent) begin
         sweep_max_urgent <= sweep_cycles;
       end
-      if (urgent_none && !scr_urgent && sweep_cycles > sweep_max_idle) begin
-        sweep_max_idle <= sweep_cycles;
+      if (urgent_none && !scr_urgent && sweep_cycles > sweep_max_ordinary) begin
+        sweep_max_ordinary <= sweep_cycles;
+        sweep_max_ordinary_refused <= refused_max;
       end
     end
   end
 
   final begin
-    if (sweep_max_idle < 0) $display("FIGURE scrub_sweep_max_idle=none");
-    else $display("FIGURE scrub_sweep_max_idle=%0d", sweep_max_idle);
+    if (sweep_max_ordinary < 0) begin
+      $display("FIGURE scrub_sweep_max_ordinary=none");
+    end else begin
+      $display("FIGURE scrub_sweep_max_ordinary=%0d", sweep_max_ordinary);
+      $display("FIGURE scrub_sweep_max_ordinary_refused=%0d", sweep_max_ordinary_refused);
+    end
     if (sweep_max_urgent < 0) $display("FIGURE scrub_sweep_max_urgent=none");
     else $display("FIGURE scrub_sweep_max_urgent=%0d", sweep_max_urgent);
   end
