@@ -76,7 +76,11 @@ Invariants
      - Model legality check on every response. An SVA checker in the core
        port asserts that no lookup accepted after a retirement carries the
        retired tag, and a slice checker asserts that no probe-covered entry
-       hits after its ``prb_done``.
+       hits after its ``prb_done``. The engine checker asserts that the scope
+       holds every matching tag that was ACTIVE in the start cycle, including
+       one handed out in the cycle before it (``a_scope_start_window``), and
+       the tag map checker that nothing holds a tag in the cycle it leaves
+       FREE (``a_reuse_unheld``).
    * - Every lookup and fence gets exactly one response with its own ID
      - Model scoreboard (outstanding set per core, empty at the end of every
        test), and an SVA in the miss table that every miss entry is answered
@@ -247,6 +251,15 @@ Corner cases of the requirements
    * - ``scrub_sweep_urgent``
      - As ``scrub_sweep_idle`` while the seven other cores each present a
        lookup to their own slice in every cycle, so the sweep is urgent
+   * - ``alloc_at_fence_start``
+     - A core switches to a new context under the ASID or VMID of a fence
+       from another core, from eight cycles before the fence is presented to
+       four after, so its new tag is handed out in every cycle around the
+       start. Four fences: SFENCE.VMA by ASID, by ASID and address,
+       HFENCE.VVMA by ASID and address, HFENCE.GVMA by VMID. The page
+       changes before each fence, and a third core holds the old
+       translation. The model checks every lookup, and the engine checker
+       counts the starts that caught a new tag (``shootdown_window_starts``).
    * - ``pte_checks``
      - Each check of the PTE check table alone, in each stage, with the
        expected fault kind

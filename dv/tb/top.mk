@@ -118,6 +118,7 @@ $(eval $(call tb_test,l1_broadcast_fields,default,501))
 $(eval $(call tb_test,fill_compare_backlog,default,502))
 $(eval $(call tb_test,scrub_sweep_idle,default,601))
 $(eval $(call tb_test,scrub_sweep_urgent,default,602))
+$(eval $(call tb_test,alloc_at_fence_start,default,701))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
