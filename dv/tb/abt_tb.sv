@@ -100,6 +100,19 @@ module abt_tb #(
 
   assign tbif.gq_fire = dut.u_cmd_regs.gq_valid && dut.u_cmd_regs.gq_ready;
 
+  // Walks in flight, from the walk-start and walk-done reports
+  always_ff @(posedge clk) begin
+    if (!tbif.rst_n) begin
+      tbif.walking <= '0;
+    end else begin
+      logic [`ABT_NCTX-1:0] walking_next;
+      walking_next = tbif.walking;
+      if (dut.wd_valid) walking_next[dut.wd_ctx] = 1'b0;
+      if (dut.ws_valid && dut.ws_ready) walking_next[dut.ws_ctx] = 1'b1;
+      tbif.walking <= walking_next;
+    end
+  end
+
   abt_env env;
 
   initial begin

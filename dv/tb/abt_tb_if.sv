@@ -1,4 +1,5 @@
 // Testbench view of the abt_top ports
+`include "abt_defs.vh"
 interface abt_tb_if (
     input logic clk
 );
@@ -96,4 +97,7 @@ interface abt_tb_if (
 
   // Global queue dequeue inside the block, the accept of a global command
   logic gq_fire;
+
+  // Walk contexts between walk start and walk done
+  logic [`ABT_NCTX-1:0] walking;
 endinterface

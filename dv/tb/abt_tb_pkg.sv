@@ -20,5 +20,6 @@ package abt_tb_pkg;
   `include "abt_tests_cov.svh"
   `include "abt_tests_mutants.svh"
   `include "abt_tests_tags.svh"
+  `include "abt_tests_gaps.svh"
   `include "abt_tests.svh"
 endpackage

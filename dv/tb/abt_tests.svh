@@ -677,6 +677,10 @@ class abt_tests;
     stop = 0;
     env.max_cycles = 1000000;
     env.set_memory(100, 20, 1);
+    watching = 1;
+    fork
+      watch_walks(env);
+    join_none
     fork
       begin
         run_traffic(env, w, 160, 15, 10, env.gstage_en, 1);
@@ -701,7 +705,49 @@ class abt_tests;
     env.figure("reads_in_flight_max", $sformatf("%0d", env.mem.max_inflight));
     env.expect_true(env.mem.max_inflight == 16, $sformatf("load reached only %0d walks in flight", env.mem.max_inflight));
     env.expect_true(env.model.global_local_done > 10, "too few global commands completed under load");
+    watching = 0;
+    full_walk_acks(env);
   endtask
+
+  // Walks in flight in each cycle, read after the sampling of that cycle's handshakes
+  static byte walks_at[longint];
+  static bit watching;
+
+  static task automatic watch_walks(abt_env env);
+    while (watching) begin
+      @(negedge env.vif.clk);
+      #2;
+      walks_at[env.now] = byte'($countones(env.vif.walking));
+    end
+  endtask
+
+  // Worst acknowledge among the commands accepted with all sixteen walks in flight
+  static function void full_walk_acks(abt_env env);
+    int narrow = 0;
+    int flush = 0;
+    int narrow_worst = -1;
+    int flush_worst = -1;
+    foreach (env.model.xlate.log[i]) begin
+      abt_sd_rec s = env.model.xlate.log[i];
+      int latency = int'(s.t_ack - s.t_acc);
+      if (!s.acked || !walks_at.exists(s.t_acc) || walks_at[s.t_acc] != `ABT_NCTX) continue;
+      if (s.cmd.stage == `ABT_STAGE_ALL) begin
+        flush++;
+        if (latency > flush_worst) flush_worst = latency;
+      end else begin
+        narrow++;
+        if (latency > narrow_worst) narrow_worst = latency;
+      end
+    end
+    env.figure("commands_at_16_walks", $sformatf("%0d", narrow + flush));
+    env.figure("ack_worst_cycles_at_16_walks", narrow != 0 ? $sformatf("%0d", narrow_worst) : "none");
+    env.figure("flush_ack_worst_cycles_at_16_walks", flush != 0 ? $sformatf("%0d", flush_worst) : "none");
+    env.expect_true(narrow + flush != 0, "no command was accepted with sixteen walks in flight");
+    env.expect_true(narrow_worst <= BOUND_NARROW,
+                    $sformatf("acknowledge after %0d cycles with sixteen walks in flight", narrow_worst));
+    env.expect_true(flush_worst <= BOUND_FLUSH,
+                    $sformatf("flush-all acknowledge after %0d cycles with sixteen walks in flight", flush_worst));
+  endfunction
 
   // Flush-all landing on back-to-back lookups, with a context switch right after
   static task automatic flush_on_back_to_back_lookups(abt_env env);
@@ -1490,6 +1536,9 @@ class abt_tests;
       "split_scope_cycle_sweep": abt_tests_cov::split_scope_cycle_sweep(env);
       "l1_broadcast_fields": abt_tests_mutants::l1_broadcast_fields(env);
       "fill_compare_backlog": abt_tests_mutants::fill_compare_backlog(env);
+      "waiting_miss_after_asid_fence": abt_tests_gaps::waiting_miss_after_asid_fence(env);
+      "link_ack_against_sync": abt_tests_gaps::link_ack_against_sync(env);
+      "link_staggered_resets": abt_tests_gaps::link_staggered_resets(env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -118,6 +118,9 @@ $(eval $(call tb_test,l1_broadcast_fields,default,501))
 $(eval $(call tb_test,fill_compare_backlog,default,502))
 $(eval $(call tb_test,scrub_sweep_idle,default,601))
 $(eval $(call tb_test,scrub_sweep_urgent,default,602))
+$(eval $(call tb_test,waiting_miss_after_asid_fence,default,701))
+$(eval $(call tb_test,link_ack_against_sync,default,702))
+$(eval $(call tb_test,link_staggered_resets,default,703))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
