@@ -70,8 +70,8 @@ architecture document and the Aberlour-TLB interface specification.
      - Retirement clears the VS-cache and superpage entries of the retired
        tags in the same cycle, and insertions under a tag that is not ACTIVE
        are dropped.
-     - ``tb-random_nested`` (ASID fences over waiting misses); no directed
-       test yet
+     - ``tb-waiting_miss_after_asid_fence`` and ``tb-random_nested`` (ASID
+       fences over waiting misses)
    * - R7
      - A guest 2 MiB page over 4 KiB G-stage pages is cached as many 4 KiB
        entries in several slices. A VA fence for the 2 MiB page probes one set

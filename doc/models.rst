@@ -374,49 +374,60 @@ Tests from the counterexamples
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 43 35
+   :widths: 18 34 28 20
 
    * - Test
      - Stimulus
      - Expected
+     - Make target
    * - Second reset in the restart
-     - Reset the block while traffic runs. When its ``SYNC`` has gone out,
-       hold the remote cluster's flits and reset the block again, then
-       release them. Repeat with the remote side reset instead.
+     - Reset the block while traffic runs, and again zero to eight cycles
+       after its ``SYNC`` has gone out. Repeat with the remote side reset
+       while the block waits for ``SYNC_ACK``.
      - No command is acknowledged before the other side applied it, the
        remote model applies commands in order between restarts, and both
        sides reach synced with nothing outstanding.
+     - ``tb-reset_during_sync``
    * - Acknowledge against ``SYNC``
-     - Let the remote cluster acknowledge a command, then reset it at once,
-       with the link's flit path slowed but the acknowledge path not.
+     - Let the remote cluster acknowledge one of two commands, then reset it
+       one to four cycles later, with both flit directions slowed but the
+       acknowledge path not.
      - The acknowledge retires the command before the remote ``SYNC`` is
-       seen, and nothing is sent twice after it.
+       seen, and only the other command is sent again.
+     - ``tb-link_ack_against_sync``
    * - Staggered resets
      - Reset one side, then the other 20 to 900 cycles later, so that the
-       first ``SYNC`` lands in the other side's drain.
+       first ``SYNC`` lands in the other side's drain. Both orders, under
+       traffic.
      - Both sides reach synced and all commands are acknowledged.
+     - ``tb-link_staggered_resets``
    * - Crossing commands with full buffers
-     - Both sides send global commands back to back with the remote engines
-       slow, so that both outbound buffers fill.
+     - Both sides send commands back to back while the remote cluster holds
+       its acknowledges, so that both outbound buffers fill.
      - Remote commands keep being applied and acknowledged, and every global
        command completes.
+     - ``tb-link_crossing``
    * - Lookup on the retirement cycle
-     - Issue an ASID fence and, in the cycle the engine starts it, a lookup
-       on the same context that hits.
+     - Issue an ASID fence and, in the cycles around the engine's start of
+       it, lookups on the same context that hit.
      - The lookup's response is valid before the fence's acknowledge, and a
        lookup accepted after the acknowledge misses.
+     - ``tb-resolve_during_retire``
    * - Resolve on the retirement cycle
      - Switch context so that the port resolves a tag in the cycle a
        flush-all (or an ASID fence) retires it, then issue lookups.
      - The port resolves again and gets a new tag, and no lookup accepted
        after the acknowledge hits an old entry.
+     - ``tb-resolve_during_retire``
    * - Flush-all on back-to-back lookups
      - Flush-all in the cycle a lookup is accepted and in the cycles around
        it, with a context switch right after.
      - No tag is reused while a lookup or miss still carries it, and every
        miss is answered with its own context's translation.
+     - ``tb-flush_on_back_to_back_lookups``
    * - Split race
      - VS-stage VA fence timed to land on the cycle a walk of a split guest
        superpage finishes, swept over offsets of a few cycles.
      - The tag is retired, and no piece of the superpage hits after the
        acknowledge.
+     - ``tb-split_in_scope_cycle``, ``tb-split_scope_cycle_sweep``

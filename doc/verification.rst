@@ -3,11 +3,11 @@ Aberlour-TLB verification plan
 
 We verify the block at the top level against one transaction-level reference
 model, with unit testbenches only for the units that are hardest to reach
-from the ports (the local tag map, the miss table, the invalidation engine and
-the link). The model and the tests are written from the Aberlour-TLB
-interface specification by engineers who have not read the RTL. When the
-model and the RTL disagree, the specification decides which one is fixed.
-Expected values never come from the RTL.
+from the ports (the local tag map, the slice and the walker). The model and
+the tests are written from the Aberlour-TLB interface specification by
+engineers who have not read the RTL. When the model and the RTL disagree, the
+specification decides which one is fixed. Expected values never come from the
+RTL.
 
 Testbench
 ---------
@@ -73,17 +73,19 @@ Invariants
      - Checker
    * - Once a command is acknowledged, no lookup accepted afterward, and no
        response delivered afterward, uses a translation it covered
-     - Model legality check on every response. An SVA checker in the core
-       port asserts that no lookup accepted after a retirement carries the
-       retired tag, and a slice checker asserts that no probe-covered entry
-       hits after its ``prb_done``.
+     - Model legality check on every response, and the checker
+       ``abt_nostale_sva`` bound to ``abt_top`` for every command (see
+       Formal properties)
    * - Every lookup and fence gets exactly one response with its own ID
      - Model scoreboard (outstanding set per core, empty at the end of every
        test), and an SVA in the miss table that every miss entry is answered
        once with its own VPN
    * - Every walk finishes or restarts within 24 x (L + 32) cycles
-     - SVA per walk context from start to walk done or restart mark, with L
-       set by the test from its memory settings
+     - ``abt_walk_bound_sva`` bound to ``abt_top``, per walk context from the
+       walk start to its walk done or restart mark. L is the longest time
+       seen so far from ``m_axi_arvalid`` to the R handshake of a read,
+       counting reads still outstanding at their age, and never less than
+       the memory model's 150 cycles.
    * - A hit or local answer arrives exactly three cycles after its accept
      - Model, on every response with ``hit`` = 1
    * - At most one way or superpage entry hits
@@ -122,14 +124,19 @@ Targets
    * - VA, range, ASID, VMID and GPA shootdown
      - 40 cycles
      - Every command in the shootdown-bound test, with all eight cores
-       issuing lookups, sixteen walks in flight and every source busy.
-       Accept to acknowledge as the interface specification defines them.
+       issuing lookups and every source busy. Accept to acknowledge as the
+       interface specification defines them. The test also records the walks
+       in flight (from walk start to walk done) at each accept, prints the
+       worst acknowledge among the commands accepted with all sixteen in
+       flight, and fails when there is none.
    * - Flush-all
      - 200 cycles
      - As above, for stage ALL
    * - Walk bound
      - 24 x (L + 32) cycles
-     - Invariant above, in every test
+     - Invariant above, in every top-level test. The checker prints the
+       longest walk as ``walk_cycles_max`` and L as
+       ``walk_memory_latency_max``.
 
 Each test that measures a target prints the worst case as a ``FIGURE`` line.
 A missed target is a failing test.
@@ -169,8 +176,11 @@ Review cases
      - Guest page remapped in the G stage, HFENCE.GVMA by VMID and by all
    * - R6
      - ``waiting_miss_after_asid_fence``
-     - Core at its walk cap with a waiting miss, non-leaf PTE changed, ASID
-       fence
+     - Core 0 at its walk cap with a miss waiting on a page whose table path
+       is in the walk caches. The level-1 PTE is pointed to a new leaf table,
+       the old table is reused, and another core issues an ASID fence. The
+       waiting miss must answer after the acknowledge with the new leaf, and
+       the old table must never be read. Single-stage, then two-stage.
    * - R7
      - ``split_superpage_va_fence``
      - 2 MiB over 4 KiB, 64 KiB over 4 KiB and 2 MiB over 64 KiB, then VA
@@ -189,9 +199,10 @@ Review cases
      - ``walk_slot_starvation``
      - Seven cores saturate the walk contexts while one waits
    * - R12
-     - ``split_superpage_l1_widening``
-     - Split guest superpage held in the L1 models, then a global and a
-       remote VS-stage VA command, and a local HFENCE.VVMA by address
+     - ``split_superpage_va_fence``, ``l1_broadcast_fields``
+     - Split guest superpages held in the L1 models, then a VS-stage VA
+       command from a fence, the global queue and the link in turn, and the
+       broadcast fields of global and remote commands by address
    * - R13
      - ``gpa_bits_49_48``
      - vsatp Bare lookups to GPAs that differ only in bits 49:48, from one
@@ -225,9 +236,6 @@ Corner cases of the requirements
    * - ``gstage_fault_on_vs_pte``
      - G-stage fault while translating the address of a VS-stage PTE at each
        level, checking ``implicit`` = 1 and the PTE's GPA
-   * - ``misaligned_superpage``
-     - Misaligned leaves at levels 1 to 3 and bad NAPOT encodings, in both
-       stages
    * - ``tag_exhaustion``
      - More than 32 contexts in rotation while retirements keep the scrubber
        behind, so ports wait for urgent sweeps. Then all eight cores switch
@@ -249,7 +257,8 @@ Corner cases of the requirements
        lookup to their own slice in every cycle, so the sweep is urgent
    * - ``pte_checks``
      - Each check of the PTE check table alone, in each stage, with the
-       expected fault kind
+       expected fault kind. This includes misaligned leaves at levels 1 to 3
+       and bad NAPOT encodings.
    * - ``bare_combinations``
      - Every row of the modes table, including non-canonical VAs, VA bits
        63:56 and GPA bits 63:50
@@ -310,6 +319,14 @@ Reset tests
        reset together, the block resets while it drains, and the remote
        cluster resets with commands outstanding both ways. Every block reset
        has an access on every port in its first cycle after.
+   * - ``link_ack_against_sync``
+     - The remote cluster acknowledges one of two commands and resets one to
+       four cycles later, with both flit directions slowed and the
+       acknowledge at full speed. Only the other command is sent again.
+   * - ``link_staggered_resets``
+     - The block and the remote cluster reset 20 to 900 cycles apart, in
+       both orders, under traffic. Both sides reach synced and every command
+       is acknowledged.
    * - ``reset_one_cycle``
      - A one-cycle reset pulse in mid-traffic
    * - ``reset_outputs_low``
@@ -341,8 +358,9 @@ Register tests
    * - ``reg_fault_records``
      - Fault records from local and walk faults on each core, clearing, and
        a fault in the clearing cycle
-   * - ``reg_irq``
-     - ``irq`` against every enable and status bit
+   * - ``reg_w1c_irq``
+     - Four interrupt causes, then ``irq`` against each enable bit and the
+       W1C clear of each status bit, on the default and the no-link build
    * - ``reg_done_count``
      - ``DONE_COUNT`` with remote acknowledges early, held and after a restart
        of the remote cluster, polled throughout, on the default and the
@@ -355,11 +373,18 @@ Register tests
 Build options
 ~~~~~~~~~~~~~
 
-Each of the four builds runs the smoke test, the register tests and a short
-random test. ``no_gstage`` checks that every V=1 lookup gets an access fault
-and that HFENCE fences complete. ``no_link`` checks that the link outputs stay
-zero, that global commands complete locally and that ``LINK_STATUS`` and
-``CAP`` read as specified.
+Each of the four builds (``default``, ``nog``, ``nolink`` and ``min`` in the
+make targets) runs the smoke test, ``reg_reset_values`` and a short random
+test. The ``nolink`` build also runs ``reg_w1c_irq``, ``reg_done_count``,
+the shootdown bound, the first-cycle and reset-output tests and
+``global_under_load``, and the ``nog`` build also runs
+``bare_combinations``. The other register tests run on the default build
+only.
+
+On ``nog`` the smoke test checks that a V=1 lookup gets an access fault and
+that HFENCE fences complete. On ``nolink`` every test fails if a link output
+is active, global commands must complete locally, and ``reg_reset_values``
+checks ``LINK_STATUS`` and ``CAP``.
 
 Random tests
 ------------
@@ -368,8 +393,9 @@ Random tests run all eight cores at once with a mix of lookups over a working
 set that overflows the TLB, context switches, local fences, PTE edits followed
 by shootdowns, global commands and remote commands. Memory latency is 150
 cycles with random AR and R backpressure, and the link partner applies random
-backpressure and acknowledge delay. Each test has eight fixed seeds, and some
-seeds add resets in mid-traffic of the block, of the remote cluster or both.
+backpressure and acknowledge delay. Each random test runs on one to three
+fixed seeds (three for ``random_nested``, two for ``random_single``), and
+``random_resets`` adds resets of the block in mid-traffic.
 The full-load random test also measures the hit latency and the shootdown
 bounds.
 
