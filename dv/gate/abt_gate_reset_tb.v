@@ -1,4 +1,4 @@
-// Reset from an unknown state: control outputs must be known during and after reset
+// Reset from an unknown state at gate level
 `timescale 1ns / 1ps
 `include "abt_defs.vh"
 
@@ -142,83 +142,81 @@ module abt_gate_reset_tb;
       .irq(irq)
   );
 
-  // Control outputs: valids, readies, link and interrupt, and the fixed AXI
-  // fields and responses. Payloads qualified by a valid may be X while it is
-  // low, and are only printed.
-  wire [NCORE-1:0] core_ready = s_core_req_ready;
-  wire [NCORE-1:0] core_valid = m_core_rsp_valid;
-  wire [11:0] port_controls = {
-    m_l1_inv_valid,
-    m_axi_arvalid,
-    m_axi_rready,
-    s_axil_awready,
-    s_axil_wready,
-    s_axil_bvalid,
-    s_axil_arready,
-    s_axil_rvalid,
-    m_xlink_valid,
-    s_xlink_ready,
-    m_xlink_ack_valid,
-    irq
-  };
-  wire [30:0] fixed_fields = {
-    m_axi_arlen,
-    m_axi_arsize,
-    m_axi_arburst,
-    m_axi_arprot,
-    m_axi_arcache,
-    s_axil_bresp,
-    s_axil_rresp
-  };
-
+  // Every output is printed in each checked cycle, and reset_check.sh judges
+  // the log, so an output left out here fails there as missing.
   integer cycle;
-  integer errors;
 
-  task check;
-    input [8*16-1:0] phase;
+  task show;
+    input [8*8-1:0] phase;
     begin
-      if (^{core_ready, core_valid, port_controls, fixed_fields} === 1'bx) begin
-        errors = errors + 1;
-        $display("X %0s cycle %0d: ready %b valid %b controls %b fields %b", phase, cycle,
-                 core_ready, core_valid, port_controls, fixed_fields);
-      end
-      if (!rst_n && |{core_ready, core_valid, port_controls} !== 1'b0) begin
-        errors = errors + 1;
-        $display("ACTIVE %0s cycle %0d: ready %b valid %b controls %b", phase, cycle, core_ready,
-                 core_valid, port_controls);
-      end
+      $display("OUT %0s %0d s_core_req_ready %b", phase, cycle, s_core_req_ready);
+      $display("OUT %0s %0d m_core_rsp_valid %b", phase, cycle, m_core_rsp_valid);
+      $display("OUT %0s %0d m_core_rsp_id %b", phase, cycle, m_core_rsp_id);
+      $display("OUT %0s %0d m_core_rsp_kind %b", phase, cycle, m_core_rsp_kind);
+      $display("OUT %0s %0d m_core_rsp_hit %b", phase, cycle, m_core_rsp_hit);
+      $display("OUT %0s %0d m_core_rsp_ppn %b", phase, cycle, m_core_rsp_ppn);
+      $display("OUT %0s %0d m_core_rsp_size %b", phase, cycle, m_core_rsp_size);
+      $display("OUT %0s %0d m_core_rsp_vsperm %b", phase, cycle, m_core_rsp_vsperm);
+      $display("OUT %0s %0d m_core_rsp_gperm %b", phase, cycle, m_core_rsp_gperm);
+      $display("OUT %0s %0d m_core_rsp_gppn %b", phase, cycle, m_core_rsp_gppn);
+      $display("OUT %0s %0d m_core_rsp_fault %b", phase, cycle, m_core_rsp_fault);
+      $display("OUT %0s %0d m_core_rsp_implicit %b", phase, cycle, m_core_rsp_implicit);
+      $display("OUT %0s %0d m_core_rsp_gpa %b", phase, cycle, m_core_rsp_gpa);
+      $display("OUT %0s %0d m_l1_inv_valid %b", phase, cycle, m_l1_inv_valid);
+      $display("OUT %0s %0d m_l1_inv_mask %b", phase, cycle, m_l1_inv_mask);
+      $display("OUT %0s %0d m_l1_inv_stage %b", phase, cycle, m_l1_inv_stage);
+      $display("OUT %0s %0d m_l1_inv_addr_en %b", phase, cycle, m_l1_inv_addr_en);
+      $display("OUT %0s %0d m_l1_inv_asid_en %b", phase, cycle, m_l1_inv_asid_en);
+      $display("OUT %0s %0d m_l1_inv_vmid_en %b", phase, cycle, m_l1_inv_vmid_en);
+      $display("OUT %0s %0d m_l1_inv_asid %b", phase, cycle, m_l1_inv_asid);
+      $display("OUT %0s %0d m_l1_inv_vmid %b", phase, cycle, m_l1_inv_vmid);
+      $display("OUT %0s %0d m_l1_inv_vpn %b", phase, cycle, m_l1_inv_vpn);
+      $display("OUT %0s %0d m_l1_inv_pages %b", phase, cycle, m_l1_inv_pages);
+      $display("OUT %0s %0d m_axi_arvalid %b", phase, cycle, m_axi_arvalid);
+      $display("OUT %0s %0d m_axi_arid %b", phase, cycle, m_axi_arid);
+      $display("OUT %0s %0d m_axi_araddr %b", phase, cycle, m_axi_araddr);
+      $display("OUT %0s %0d m_axi_arlen %b", phase, cycle, m_axi_arlen);
+      $display("OUT %0s %0d m_axi_arsize %b", phase, cycle, m_axi_arsize);
+      $display("OUT %0s %0d m_axi_arburst %b", phase, cycle, m_axi_arburst);
+      $display("OUT %0s %0d m_axi_arprot %b", phase, cycle, m_axi_arprot);
+      $display("OUT %0s %0d m_axi_arcache %b", phase, cycle, m_axi_arcache);
+      $display("OUT %0s %0d m_axi_rready %b", phase, cycle, m_axi_rready);
+      $display("OUT %0s %0d s_axil_awready %b", phase, cycle, s_axil_awready);
+      $display("OUT %0s %0d s_axil_wready %b", phase, cycle, s_axil_wready);
+      $display("OUT %0s %0d s_axil_bvalid %b", phase, cycle, s_axil_bvalid);
+      $display("OUT %0s %0d s_axil_bresp %b", phase, cycle, s_axil_bresp);
+      $display("OUT %0s %0d s_axil_arready %b", phase, cycle, s_axil_arready);
+      $display("OUT %0s %0d s_axil_rvalid %b", phase, cycle, s_axil_rvalid);
+      $display("OUT %0s %0d s_axil_rdata %b", phase, cycle, s_axil_rdata);
+      $display("OUT %0s %0d s_axil_rresp %b", phase, cycle, s_axil_rresp);
+      $display("OUT %0s %0d m_xlink_valid %b", phase, cycle, m_xlink_valid);
+      $display("OUT %0s %0d m_xlink_data %b", phase, cycle, m_xlink_data);
+      $display("OUT %0s %0d s_xlink_ready %b", phase, cycle, s_xlink_ready);
+      $display("OUT %0s %0d m_xlink_ack_valid %b", phase, cycle, m_xlink_ack_valid);
+      $display("OUT %0s %0d m_xlink_ack_tag %b", phase, cycle, m_xlink_ack_tag);
+      $display("OUT %0s %0d irq %b", phase, cycle, irq);
     end
   endtask
 
   initial begin
-    errors = 0;
-    rst_n  = 1'b0;
+    rst_n = 1'b0;
 
     // Reset held from an unknown state, checked once the first edge has passed
     for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin
       @(posedge clk);
       #0.5;
-      check("reset");
+      show("reset");
     end
     rst_n = 1'b1;
 
-    // Idle after reset, checked every cycle
+    // Idle after reset, from the cycle it is released
     for (cycle = 0; cycle < IDLE_CYCLES; cycle = cycle + 1) begin
       #0.5;
-      check("after reset");
+      show("idle");
       @(posedge clk);
     end
-    if (^{m_core_rsp_kind, m_core_rsp_fault, m_l1_inv_mask} === 1'bx) begin
-      $display("note: X on a payload while its valid is low: kind %b fault %b mask %b",
-               m_core_rsp_kind, m_core_rsp_fault, m_l1_inv_mask);
-    end
 
-    if (errors == 0) begin
-      $display("PASS reset from X: %0d control output bits known in and after reset",
-               2 * NCORE + 12 + 31);
-    end else begin
-      $display("FAIL reset from X: %0d checks failed", errors);
-    end
+    $display("DONE %0d %0d", RESET_CYCLES, IDLE_CYCLES);
     $finish;
   end
 endmodule

@@ -3,6 +3,7 @@ GATE_NETLIST ?= $(SYNTH_RESULTS)/1_2_yosys.v
 GATE_DIR = $(BUILD)/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_TEST ?= smoke
+GATE_JOBS ?= 2
 
 .PHONY: gate gate-reset gate-test
 
@@ -19,10 +20,11 @@ gate-reset: $(GATE_NETLIST)
 
 # One top-level test in Verilator on the netlist. The PDK's flop models are
 # UDP tables, which Verilator cannot read, so a two-state flop model stands
-# in. The RTL checkers are left out because they bind to RTL signals.
-$(GATE_DIR)/tb/Vabt_tb: $(GATE_NETLIST) $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c dv/gate/abt_gate_cells.v
+# in. The RTL checkers are left out because they bind to RTL signals. The
+# netlist is large, so the build keeps to GATE_JOBS jobs.
+$(GATE_DIR)/tb/Vabt_tb: $(GATE_NETLIST) $(filter-out $(TB_RTL) $(TB_SVA),$(TB_DEPS)) dv/gate/abt_gate_cells.v
 	@mkdir -p $(GATE_DIR)/tb
-	$(VERILATOR) $(TB_VFLAGS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLINK_EN=1 \
+	$(VERILATOR) $(TB_VFLAGS) -j $(GATE_JOBS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLINK_EN=1 \
 	  --Mdir $(GATE_DIR)/tb -o Vabt_tb $(GATE_NETLIST) \
 	  $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) dv/gate/abt_gate_cells.v \
 	  dv/models/fakeram7_128x64.v $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c \
