@@ -184,21 +184,74 @@ Gate-level checks
 -----------------
 
 Both checks run on the netlist that ``make synth`` leaves (default build,
-full size).
+full size). The flow keeps every unit above 2,000 cells as a module of its
+own and uniquifies each instance, so the netlist holds eight slice modules
+and eight core port modules.
 
 ``make gate-reset`` starts the netlist from X in Icarus with the PDK's cell
-models (the ``*RVT*.v`` and ``empty.v`` files) and our fakeram model. It
-holds reset for four cycles with every valid and ready input idle and every
-payload input at X, and checks in each cycle of reset and for 16 cycles after
-it that every valid, ready, link and interrupt output and the fixed AXI fields
-are known. ``dv/gate/reset_check.sh`` fails on any X, on a control output
-that is active during reset, and on a run without its verdict.
+models (the ``*RVT*.v`` and ``empty.v`` files) and our fakeram model. Reset
+is held for four cycles with every valid input low, every ready input high
+and every payload input at X, and then the block idles for 16 cycles. The
+testbench prints every output of ``abt_top`` after each clock edge in reset
+and in each idle cycle, and ``dv/gate/reset_check.sh`` judges that log
+against the output list of the ``abt_top`` that was simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Outputs
+     - Rule
+   * - valids, readies, ``irq``
+     - known in every checked cycle, and low while reset is held
+   * - fixed AXI read fields, AXI-Lite ``bresp`` and ``rresp``, and any
+       output not named below
+     - known in every checked cycle
+   * - core response fields other than the valid, L1 invalidation fields,
+       ``m_axi_arid``, ``m_axi_araddr``, ``s_axil_rdata``, link data and
+       acknowledge tag
+     - may be X, because a valid qualifies them, and are listed
+
+The check also fails on a build or simulation error, on an output that is
+missing from the log in any checked cycle, and on a line it cannot parse.
+To make sure it cannot pass vacuously, we ran it on a copy of the netlist in
+which the flop behind ``m_xlink_valid`` feeds its own input, so that it
+never leaves X, and the check failed in every idle cycle.
 
 ``make gate-test`` runs one top-level test (``smoke`` unless ``GATE_TEST``
 says otherwise) on the netlist in Verilator, with the top-level testbench
 unchanged. Verilator cannot read the PDK's flop models, which are UDP tables,
-so ``dv/gate/abt_gate_cells.v`` stands in for the flops that synthesis uses.
-The SVA checkers are left out because they bind to RTL signals.
+so ``dv/gate/abt_gate_cells.v`` stands in for the flops that synthesis uses,
+with two-state behaviour and random initial values. The SVA checkers are left
+out because they bind to RTL signals. The build keeps to ``GATE_JOBS`` jobs
+(two by default), because the netlist is large.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 14 16
+
+   * - Target
+     - Result on the netlist of 735,855 cells
+     - Wall time
+     - Peak memory
+   * - ``make gate-reset``
+     - pass: every control output known in reset and in 16 idle cycles,
+       15 payload outputs X
+     - 6.4 min
+     - 7.4 GB
+   * - ``make gate-test``
+     - not passed: Verilator was stopped before it had written any C++
+     - 38 min
+     - 7.0 GB
+
+Verilator 5.052 spent nearly all of those 38 minutes in one loop of its
+module inlining, in a single thread, and its time grows much faster than the
+cell count of a module. A slice module alone (51,678 cells) verilates in
+about a minute of CPU time, while the miss table module alone (105,830
+cells) was still in that loop after six and a half minutes. Inlining turned
+off (``-fno-inline``) avoids the loop but needs about a third more memory
+for a slice, and it had not finished the miss table after eleven minutes
+either. The gate-level test has not passed at full size.
 
 Results
 -------

@@ -24,7 +24,7 @@ gate-reset: $(GATE_NETLIST)
 # netlist is large, so the build keeps to GATE_JOBS jobs.
 $(GATE_DIR)/tb/Vabt_tb: $(GATE_NETLIST) $(filter-out $(TB_RTL) $(TB_SVA),$(TB_DEPS)) dv/gate/abt_gate_cells.v
 	@mkdir -p $(GATE_DIR)/tb
-	$(VERILATOR) $(TB_VFLAGS) -j $(GATE_JOBS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLINK_EN=1 \
+	$(VERILATOR) $(subst -j $(TB_JOBS),-j $(GATE_JOBS),$(TB_VFLAGS)) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLINK_EN=1 \
 	  --Mdir $(GATE_DIR)/tb -o Vabt_tb $(GATE_NETLIST) \
 	  $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) dv/gate/abt_gate_cells.v \
 	  dv/models/fakeram7_128x64.v $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c \
