@@ -2,6 +2,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 export BUILD
+NPROC ?= $(shell nproc)
 VERILATOR ?= verilator
 YOSYS ?= yosys
 SLANG ?= slang
@@ -19,14 +20,34 @@ XLINK_nolink := 0
 GSTAGE_min := 0
 XLINK_min := 0
 
+# Simulation builds. Verilator only writes the model, and its C++ is compiled
+# through this make, so that -j bounds the compile jobs of every build at once.
+# Each split is its own C++ file, so ccache serves every file that an edit
+# leaves unchanged.
+VL_EXE := --main --exe --timing --output-groups 0
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+VL_OPT ?= -O1
+VL_MAKE = $(MAKE) --no-print-directory -s OBJCACHE=$(OBJCACHE) OPT_FAST=$(VL_OPT)
+
+# Coverage builds (COVERAGE=1) instrument the RTL, and every run writes its
+# own data file under $(BUILD)/dat
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+COV_VFLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+cov_file = +verilator+coverage+file+$(BUILD)/dat/$(1).dat
+cov_clear = @mkdir -p $(BUILD)/dat && rm -f $(1:%=$(BUILD)/dat/%.dat)
+endif
+
 UNIT_TESTS :=
 TOP_TESTS :=
+TEST_BINS :=
+COV_RUNS :=
 
-.PHONY: all ci lint elab test coverage formal mutants model synth pnr qemu clean
+.PHONY: all ci lint elab lint-elab test bins coverage formal mutants mutants-ci model synth pnr qemu clean
 
 all: lint elab test
-
-ci: lint elab test qemu-ci formal coverage-ci mutants-ci
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
@@ -57,7 +78,16 @@ elab-%:
 	  flatten; opt_clean; check -assert"
 	@echo "elab $*: clean"
 
+lint-elab:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target lint elab
+
+# Every binary first, with all compile jobs under one -j. A build that fails
+# here fails each of its tests below.
+bins:
+	@$(MAKE) --no-print-directory -s -k -j$(NPROC) $(TEST_BINS)
+
 test:
+	@$(MAKE) --no-print-directory bins || true
 	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:
@@ -67,17 +97,32 @@ clean:
 qemu-ci:
 	@bash dv/run_tests.sh $(QEMU_TESTS)
 
-# Coverage below its target fails the check unless the README lists the miss
-coverage-ci:
-	@$(MAKE) --no-print-directory coverage || \
-	  { grep -q '^| missed target | `coverage` |' README.md && echo "coverage: below target, listed as a known issue"; }
-
-# Mutants: each row of the table applied to a copy of the tree and run against its tests
+# Mutants: each row of the table applied to a copy of the tree. make mutants
+# runs a row's tests in order until one fails, CI only the test that the
+# table names as the row's shortest kill.
 mutants:
 	@bash dv/mutants/run.sh
 
-# CI runs the rows of the units with their own testbench. All 30 rows take about half an hour
-# (see the mutants README), which the CI budget cannot hold next to coverage.
-MUTANT_CI_FILTER := abt_slice|abt_superpage|abt_walk
 mutants-ci:
-	@MUTANT_FILTER='$(MUTANT_CI_FILTER)' bash dv/mutants/run.sh
+	@MUTANT_MODE=kill bash dv/mutants/run.sh
+
+# CI steps, one after another, each under its own limit in minutes. Every step
+# runs even after a failure, and each prints its time.
+CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal mutants-ci
+CI_LIMIT_lint-elab := 20
+CI_LIMIT_test-cov := 75
+CI_LIMIT_coverage-ci := 10
+CI_LIMIT_qemu-ci := 15
+CI_LIMIT_formal := 45
+CI_LIMIT_mutants-ci := 45
+
+ci:
+	@status=0; for entry in $(foreach s,$(CI_STEPS),$(s)=$(CI_LIMIT_$(s))); do \
+	  step=$${entry%=*} limit=$${entry#*=} start=$$SECONDS; \
+	  timeout -k 60 $${limit}m $(MAKE) --no-print-directory $$step MUTANT_BASELINE=$(COV_DIR)/results.txt; \
+	  code=$$?; \
+	  case $$code in 0) verdict=pass;; 124|137) verdict="FAIL, stopped at its $$limit minute limit";; *) verdict=FAIL;; esac; \
+	  [ $$code -eq 0 ] || status=1; \
+	  echo "ci step $$step: $$verdict, $$((SECONDS - start)) s"; \
+	done; \
+	exit $$status

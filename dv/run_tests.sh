@@ -6,25 +6,31 @@ jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p "$build/logs"
 
 run_one() {
-  local target=$1 log="$build/logs/$1.log"
-  if timeout "${TEST_TIMEOUT:-1800}" make -s --no-print-directory "$target" >"$log" 2>&1 &&
+  local target=$1 log="$build/logs/$1.log" start=$SECONDS
+  if timeout -k 30 "${TEST_TIMEOUT:-1800}" make -s --no-print-directory "$target" >"$log" 2>&1 &&
     grep -q '^TEST PASS' "$log" && ! grep -q '^TEST FAIL' "$log"; then
-    echo "PASS $target"
+    echo "PASS $target $((SECONDS - start))"
   else
-    echo "FAIL $target"
+    echo "FAIL $target $((SECONDS - start))"
   fi
 }
 export -f run_one
 export build
 
-results=$(printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
-echo "$results" | sort
+# The coverage report reads the verdicts from the results file, and the run
+# times (s) go to the log
+timed=$(printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort)
+awk '{ printf "%-4s %-40s %6s s\n", $1, $2, $3 }' <<<"$timed"
+results=$(cut -d' ' -f1,2 <<<"$timed")
+echo "$results" >"$build/results.txt"
 grep -h '^FIGURE' "$build"/logs/*.log 2>/dev/null | sort -u
 
 passed=0 failed=0 known=0 unexpected=0
-while read -r verdict target; do
-  [ -n "$target" ] || continue
-  if [ "$verdict" = PASS ]; then
+while read -r verdict target rest; do
+  if [ -n "$rest" ] || [ -z "$target" ] || ! [[ $verdict =~ ^(PASS|FAIL)$ ]]; then
+    echo "unparsed result line: $verdict $target $rest"
+    unexpected=$((unexpected + 1))
+  elif [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
@@ -37,6 +43,12 @@ while read -r verdict target; do
     fi
   fi
 done <<<"$results"
+
+# A test whose runner died leaves no line at all
+if [ $((passed + failed)) -ne $# ]; then
+  echo "results for $((passed + failed)) of $# tests"
+  unexpected=$((unexpected + 1))
+fi
 
 echo "summary: $passed passed, $failed failed ($known of the failures are known issues)"
 [ "$unexpected" -eq 0 ] && [ $((passed + failed)) -gt 0 ]

@@ -1,21 +1,36 @@
-# SymbiYosys proofs, one folder each under formal/. Every default task of a
-# job runs, one after another. A failing job fails the target unless the
-# README's known-issues table lists it as a failing proof.
+# SymbiYosys proofs, one folder each under formal/. Every default task of every
+# job runs as its own make target, so make -j runs them side by side. A task
+# fails on anything but DONE (PASS), and a failing task fails the target
+# unless the README's known-issues table lists its job as a failing proof.
 FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
+FORMAL_TIMEOUT ?= 2400
+
+# job.task for each task that sby runs by default: the tasks in the default
+# group, or every task where a job has no such group
+FORMAL_TASKS := $(foreach job,$(FORMAL_JOBS),$(addprefix $(basename $(notdir $(job))).,\
+  $(shell awk '/^\[/ { section = $$0; next } \
+    section == "[tasks]" && NF && $$1 !~ /^\#/ { \
+      split($$0, part, ":"); n = split(part[1], names, " "); \
+      for (i = 1; i <= n; i++) { all[++count] = names[i]; if (part[2] ~ /(^|[ \t])default([ \t]|$$)/) marked[++chosen] = names[i] } } \
+    END { if (chosen) for (i = 1; i <= chosen; i++) print marked[i]; else for (i = 1; i <= count; i++) print all[i] }' $(job))))
+
+.PHONY: formal $(FORMAL_TASKS:%=formal-%)
 
 formal:
+	@[ -n "$(FORMAL_TASKS)" ] || { echo "formal: no proof found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  if timeout $${FORMAL_TIMEOUT:-2400} sby -f --sequential --prefix $(BUILD)/formal/$$name $$job >$(BUILD)/formal/$$name.log 2>&1 && \
-	     ! grep -q "DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN\|DONE (TIMEOUT" $(BUILD)/formal/$$name.log && \
-	     grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
-	    echo "formal $$name: PASS"; \
-	  elif grep -q "^| failing proof | \`$$name\` |" README.md; then \
-	    echo "formal $$name: FAIL, listed as a known issue (see $(BUILD)/formal/$$name.log)"; \
-	  else \
-	    echo "formal $$name: FAIL (see $(BUILD)/formal/$$name.log)"; status=1; \
-	  fi; \
-	done; \
-	[ -n "$(FORMAL_JOBS)" ] || { echo "formal: no proof found"; status=1; }; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(FORMAL_TASKS:%=formal-%)
+
+$(FORMAL_TASKS:%=formal-%): formal-%:
+	@job=$(basename $*); log=$(BUILD)/formal/$*.log; start=$$SECONDS; \
+	timeout -k 30 $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$$job \
+	  $(filter %/$(basename $*).sby,$(FORMAL_JOBS)) $(patsubst .%,%,$(suffix $*)) > $$log 2>&1; \
+	code=$$?; took="$$((SECONDS - start)) s"; \
+	if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -qv 'DONE (PASS'; then \
+	  echo "formal $*: PASS, $$took"; \
+	elif grep -q "^| failing proof | \`$$job\` |" README.md; then \
+	  echo "formal $*: FAIL, listed as a known issue (see $$log)"; \
+	else \
+	  [ $$code -ne 124 ] || took="stopped at $(FORMAL_TIMEOUT) s"; \
+	  echo "formal $*: FAIL, $$took (see $$log)"; exit 1; \
+	fi

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Merge coverage data files and check line, branch and cover-point coverage of rtl/*.v."""
+"""Merge coverage data files and check line, branch and cover-point coverage of rtl/*.v.
+
+Exits with 1 when a target is missed and with 2 when the check cannot run."""
 import argparse
 import collections
 import os
@@ -15,14 +17,22 @@ FILE_LIST = "rtl/abt.f"
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
 
+def broken(problem):
+    print(f"COVERAGE FAIL: {problem}")
+    sys.exit(2)
+
+
 def read_points(path):
     points = []
     with open(path, encoding="utf-8", errors="replace") as data:
-        for text in data:
-            match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            match = re.match(r"C '(.*)' (\d+)$", text)
             if match:
                 fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
                 points.append((fields, int(match.group(2))))
+            elif text and not text.startswith("#"):
+                broken(f"{path}:{number}: unparsed line")
     return points
 
 
@@ -46,7 +56,7 @@ def read_exclusions(path):
                 continue
             match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
             if not match:
-                sys.exit(f"{path}:{number}: expected 'file:first[-last] reason'")
+                broken(f"{path}:{number}: expected 'file:first[-last] reason'")
             first = int(match.group(2))
             last = int(match.group(3) or first)
             exclusions.append((match.group(1), first, last, match.group(4)))
@@ -78,53 +88,63 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def verdict(log):
-    if not os.path.exists(log):
-        return "no log"
-    with open(log, encoding="utf-8", errors="replace") as text:
-        lines = text.read().splitlines()
-    if any(line.startswith("TEST FAIL") for line in lines):
-        return "fail"
-    if any(line.startswith("TEST PASS") for line in lines):
-        return "pass"
-    return "no verdict"
+def read_results(path):
+    """Verdicts of the test pass, one 'PASS target' or 'FAIL target' a line."""
+    results = {}
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, 1):
+            match = re.fullmatch(r"(PASS|FAIL) (\S+)", text.strip())
+            if not match:
+                broken(f"{path}:{number}: unparsed line")
+            results[match.group(2)] = match.group(1).lower()
+    return results
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--exclude", required=True)
-    parser.add_argument("--logs", required=True)
+    parser.add_argument("--results", required=True)
     parser.add_argument("--merged", required=True)
     parser.add_argument("--annotate")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
     problems = []
+    misses = []
 
-    # Runs and their verdicts. A failing test exits before it writes its
-    # data, so its coverage is left out, and make test reports the failure.
+    # Runs and their verdicts. A data file is named after its test, with a
+    # suffix where one test runs several binaries. A failing test writes no
+    # data and the test pass reports it, so only passing runs are counted.
+    if not os.path.exists(args.results):
+        broken(f"no test results in {args.results}")
+    results = read_results(args.results)
     verdicts = collections.Counter()
     present = []
     for path in args.data:
         name = os.path.basename(path)[:-len(".dat")]
-        result = verdict(os.path.join(args.logs, name + ".log"))
+        result = results.get(name.split(".")[0], "no verdict")
         verdicts[result] += 1
-        if os.path.exists(path):
-            present.append(path)
-            if result != "pass":
-                print(f"run {name}: {result}")
-        elif result == "fail":
+        if result == "fail":
             print(f"run {name}: fail, its coverage is not counted")
+        elif result != "pass":
+            problems.append(f"run {name}: {result}")
+        elif os.path.exists(path):
+            present.append(path)
         else:
-            problems.append(f"run {name}: {result}, no data file")
+            problems.append(f"run {name}: pass, but no data file")
     print(f"runs: {len(args.data)}, " + ", ".join(f"{n} {v}" for v, n in sorted(verdicts.items())))
     if not present:
-        sys.exit("no coverage data")
+        broken("no coverage data")
 
     # Merge
-    subprocess.run(["verilator_coverage", "--write", args.merged] + present, check=True)
+    commands = [["verilator_coverage", "--write", args.merged] + present]
     if args.annotate:
-        subprocess.run(["verilator_coverage", "--annotate", args.annotate, "--annotate-min", "1",
-                        args.merged], check=True, stdout=subprocess.DEVNULL)
+        commands.append(["verilator_coverage", "--annotate", args.annotate, "--annotate-min", "1",
+                         args.merged])
+    for command in commands:
+        try:
+            subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
+        except (OSError, subprocess.CalledProcessError) as error:
+            broken(f"{command[0]}: {error}")
 
     # Counts by source point, summed over instances and builds
     counts = collections.Counter()
@@ -220,14 +240,16 @@ def main():
     for name in sorted(declared_covers(COVER_SOURCE) - set(covers)):
         problems.append(f"cover point {name} is not in the data")
     if missed_covers:
-        problems.append(f"{len(missed_covers)} cover points not hit")
+        misses.append(f"{len(missed_covers)} cover points not hit")
     if line_total < TARGET:
-        problems.append(f"line coverage {line_total:.1f}% is under {TARGET:.0f}%")
+        misses.append(f"line coverage {line_total:.1f}% is under {TARGET:.0f}%")
     if branch_total < TARGET:
-        problems.append(f"branch coverage {branch_total:.1f}% is under {TARGET:.0f}%")
-    for problem in problems:
+        misses.append(f"branch coverage {branch_total:.1f}% is under {TARGET:.0f}%")
+    for problem in problems + misses:
         print(f"COVERAGE FAIL: {problem}")
     if problems:
+        sys.exit(2)
+    if misses:
         sys.exit(1)
     print("COVERAGE PASS")
 

@@ -2,49 +2,70 @@
 # Apply each mutant of the table to its own copy of the tree and run its tests.
 # A mutant is killed when a test prints TEST FAIL or an assertion fires; a build
 # error, a time-out or a pass is no kill.
+#   MUTANT_MODE=all     the row's tests in order until one kills it (default)
+#   MUTANT_MODE=kill    only the test in the row's kill column
+#   MUTANT_MODE=survey  every test of the row, each verdict and run time kept
 set -u
 root=$(pwd)
 table=$(realpath "${MUTANT_TABLE:-dv/mutants/mutants.tsv}")
-out=$(realpath -m "${BUILD:-build}/mutants")
-jobs=${MUTANT_JOBS:-4}
+build=${BUILD:-build}
+out=$(realpath -m "$build/mutants")
+mode=${MUTANT_MODE:-all}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$out"
 
-# Verilator writes one C++ file per split instead of grouping them, so ccache
-# serves every file that a mutant leaves unchanged from the unmutated build.
-export VERILATOR="${VERILATOR:-verilator} --output-groups 0"
-if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR="$out/ccache" CCACHE_BASEDIR="$out"
-fi
+# Mutants build and run like the coverage pass. Each copy keeps the pass's
+# build folder at the same place in its tree, so ccache serves every compile
+# that a mutant leaves unchanged from the pass's own builds.
+case $build in
+  /*) cov_build=build/cov skip=":(exclude)build" ;;
+  *) cov_build=$build/cov skip=":(exclude)$build" ;;
+esac
+export CCACHE_DIR="${CCACHE_DIR:-$(realpath -m "$build")/ccache}" CCACHE_BASEDIR="$root"
 
 copy_tree() {
   mkdir -p "$1"
-  (cd "$root" && git ls-files -z -co --exclude-standard | xargs -0 cp --parents -t "$1" 2>/dev/null)
+  (cd "$root" && git ls-files -z -co --exclude-standard -- . "$skip" |
+    xargs -0 cp --parents -t "$1" 2>/dev/null)
 }
 
-# Prints pass, fail, no-build or no-verdict
+# Prints pass, fail (a kill), no-build, time-out or no-verdict, and the CPU
+# time of the run in seconds
 run_test() {
-  local dir=$1 test=$2 log=$3
-  timeout "${MUTANT_TIMEOUT:-1500}" make -C "$dir" -s --no-print-directory "$test" BUILD="$dir/build" >"$log" 2>&1
-  local status=$?
-  if grep -q '^TEST FAIL\|Assertion failed' "$log"; then
-    echo fail
+  local dir=$1 test=$2 log=$3 status cpu TIMEFORMAT=%U+%S
+  timeout -k 30 "${MUTANT_BUILD_TIMEOUT:-1800}" make -C "$dir" -s --no-print-directory "bin-$test" \
+    BUILD="$cov_build" COVERAGE=1 >"${log%.log}.build.log" 2>&1
+  status=$?
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo time-out 0
+    return
+  elif [ "$status" -ne 0 ]; then
+    echo no-build 0
+    return
+  fi
+  cpu=$( { time timeout -k 30 "${MUTANT_TIMEOUT:-1200}" make -C "$dir" -s --no-print-directory "$test" \
+    BUILD="$cov_build" COVERAGE=1 >"$log" 2>&1; echo "status $?" >"$log.status"; } 2>&1 | awk -F+ '{ print $1 + $2 }')
+  status=$(sed -n 's/^status //p' "$log.status")
+  rm -f "$log.status"
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo time-out "$cpu"
+  elif grep -q '^TEST FAIL\|Assertion failed' "$log"; then
+    echo fail "$cpu"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASS' "$log"; then
-    echo pass
-  elif grep -q 'Exiting due to\|: error:' "$log"; then
-    echo no-build
+    echo pass "$cpu"
   else
-    echo no-verdict
+    echo no-verdict "$cpu"
   fi
 }
 
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6 status=$7
-  local src="$out/$id/src" start=$SECONDS verdict=survived by=- at result
+  local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6 kill=$7 status=$8
+  local src="$out/$id/src" start=$SECONDS verdict=survived by=- at result cpu
   if [ "$status" = waived ]; then
     echo "$id	waived	-	0"
     return
   fi
-  rm -rf "$out/$id"
+  rm -rf "${out:?}/$id"
   copy_tree "$src"
 
   # The row's text at the matching line nearest to the one it was drawn from
@@ -57,6 +78,10 @@ run_one() {
     return
   fi
   OLD="$old" NEW="$new" LINE="$at" perl -pi -e 'if ($. == $ENV{LINE}) { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$src/$file"
+  if cmp -s "$root/$file" "$src/$file"; then
+    echo "$id	not-applied	-	0"
+    return
+  fi
 
   # An equivalent mutant is proved again with its eqy configuration instead of tests
   if [ "$status" = equivalent ]; then
@@ -67,38 +92,64 @@ run_one() {
       verdict=no-verdict by=eqy
     fi
     tests=
+  elif [ "$mode" = kill ]; then
+    tests=$kill
+    [ -n "$tests" ] || verdict=no-kill-test
   fi
 
   for test in ${tests//,/ }; do
-    result=$(run_test "$src" "$test" "$out/$id.$test.log")
+    read -r result cpu < <(run_test "$src" "$test" "$out/$id.$test.log")
+    if [ "$mode" = survey ]; then
+      echo "$id	$test	$result	$cpu" >>"$out/survey.tsv"
+      [ "$result" != fail ] || verdict=killed by=$test
+      continue
+    fi
     case $result in
       pass) ;;
       fail) verdict=killed by=$test; break ;;
       *) verdict=$result by=$test; break ;;
     esac
   done
-  [ "$verdict" = killed ] && rm -rf "$out/$id"
+  rm -rf "${src:?}/$cov_build"
+  [ "$verdict" != killed ] || rm -rf "${out:?}/$id"
   echo "$id	$verdict	$by	$((SECONDS - start))"
 }
 export -f copy_tree run_test run_one
-export root out
+export root build out mode cov_build skip
 
 rows=$(tail -n +2 "$table" | awk -F'\t' -v filter="${MUTANT_FILTER:-.}" '$2 ~ filter')
-
-# Every test must pass on the unmutated tree, and its builds seed the cache
 [ -n "$rows" ] || { echo "mutants: no row matches"; exit 1; }
+count=$(wc -l <<<"$rows")
+
+# Every test must pass on the unmutated tree, because a test that already
+# fails proves nothing about a mutant. CI takes the verdicts of its coverage
+# pass; otherwise the tests run here, and their builds seed the cache.
+if [ "$mode" = kill ]; then
+  needed=$(awk -F'\t' '$9 == "" { print $8 }' <<<"$rows" | sort -u | grep .)
+else
+  needed=$(awk -F'\t' '$9 == "" { print $7 }' <<<"$rows" | tr ',' '\n' | sort -u | grep .)
+fi
 start=$SECONDS
-rm -rf "$out/base"
-copy_tree "$out/base"
-cut -f7 <<<"$rows" | tr ',' '\n' | sort -u | xargs -P "$jobs" -I{} \
-  bash -c 'echo "{} $(run_test "$out/base" {} "$out/base.{}.log")"' | sort >"$out/baseline.txt"
-echo "mutants: baseline took $((SECONDS - start)) s"
-if grep -v ' pass$' "$out/baseline.txt"; then
+if [ -n "${MUTANT_BASELINE:-}" ]; then
+  for test in $needed; do
+    grep -qx "PASS $test" "$MUTANT_BASELINE" 2>/dev/null || echo "$test no passing verdict in $MUTANT_BASELINE"
+  done >"$out/baseline.txt"
+else
+  make -s --no-print-directory -k -j"$jobs" $(sed 's/^/bin-/' <<<"$needed") \
+    BUILD="$build/cov" COVERAGE=1 >"$out/base.build.log" 2>&1
+  xargs -P "$jobs" -I{} bash -c 'timeout -k 30 "${MUTANT_TIMEOUT:-1200}" make -s --no-print-directory {} \
+      BUILD="$build/cov" COVERAGE=1 >"$out/base.{}.log" 2>&1 && grep -q "^TEST PASS" "$out/base.{}.log" ||
+      echo "{} fails without a mutant (log: $out/base.{}.log)"' <<<"$needed" >"$out/baseline.txt"
+fi
+echo "mutants: baseline of $(wc -w <<<"$needed") tests took $((SECONDS - start)) s"
+if [ -s "$out/baseline.txt" ]; then
+  cat "$out/baseline.txt"
   echo "mutants: the tests above do not pass without a mutant"
   exit 1
 fi
 
-cut -f1-3,5-8 <<<"$rows" | tr '\t\n' '\0\0' | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ |
+[ "$mode" != survey ] || rm -f "$out/survey.tsv"
+cut -f1-3,5-9 <<<"$rows" | tr '\t\n' '\0\0' | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ |
   sort | tee "$out/results.tsv"
 
 total=$(wc -l <"$out/results.tsv")
@@ -106,4 +157,5 @@ for verdict in killed equivalent waived; do
   echo "mutants: $(grep -c "	$verdict	" "$out/results.tsv") of $total $verdict"
 done
 echo "mutants: finished in $((SECONDS - start)) s"
-[ "$total" -gt 0 ] && ! grep -qv '	\(killed\|equivalent\|waived\)	' "$out/results.tsv"
+[ "$total" -eq "$count" ] || { echo "mutants: $total results for $count rows"; exit 1; }
+! grep -qv '	\(killed\|equivalent\|waived\)	' "$out/results.tsv"

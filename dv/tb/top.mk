@@ -2,22 +2,23 @@
 
 TB_DIR := dv/tb
 TB_BUILDS := default nog nolink min
-TB_JOBS ?= 4
 TB_RTL := $(filter %.v,$(shell cat rtl/abt.f))
 TB_SVA := $(sort $(wildcard dv/sva/*.sv))
 TB_SRCS := $(TB_DIR)/abt_tb_if.sv $(TB_DIR)/abt_tb_pkg.sv $(TB_DIR)/abt_tb.sv
 TB_DEPS := $(TB_RTL) rtl/abt_defs.vh $(TB_SVA) $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.c) \
   $(wildcard dv/model/*.svh) $(wildcard sw/include/*.h)
-TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+TB_VFLAGS := $(VL_EXE) --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   -Irtl -I$(TB_DIR) -Idv/model -CFLAGS -I$(CURDIR)/sw/include \
-  --x-assign unique --x-initial unique --top-module abt_tb -j $(TB_JOBS)
+  --x-assign unique --x-initial unique --top-module abt_tb $(COV_VFLAGS)
 TB_RUN_ARGS ?=
+TEST_BINS += $(TB_BUILDS:%=$(BUILD)/tb/%/Vabt_tb)
 
 $(BUILD)/tb/%/Vabt_tb: $(TB_DEPS)
-	@mkdir -p $(BUILD)/tb/$*
-	$(VERILATOR) $(TB_VFLAGS) -GGSTAGE_EN=$(GSTAGE_$*) -GXLINK_EN=$(XLINK_$*) \
-	  --Mdir $(BUILD)/tb/$* -o Vabt_tb $(TB_RTL) $(TB_SVA) $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c \
-	  > $(BUILD)/tb/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/tb/$*/build.log; exit 1; }
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(TB_VFLAGS) -GGSTAGE_EN=$(GSTAGE_$*) -GXLINK_EN=$(XLINK_$*) \
+	  --Mdir $(@D) -o Vabt_tb $(TB_RTL) $(TB_SVA) $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	+@$(VL_MAKE) -C $(@D) -f Vabt_tb.mk Vabt_tb >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # Parallel test runs share a build, so the build itself is serialized
 define tb_bin
@@ -31,11 +32,13 @@ $(foreach b,$(TB_BUILDS),$(eval $(call tb_bin,$(b))))
 # name, build, seed
 define tb_test
 TOP_TESTS += tb-$(1)
-.PHONY: tb-$(1)
+.PHONY: tb-$(1) bin-tb-$(1)
+bin-tb-$(1): tb-bin-$(2)
 tb-$(1): tb-bin-$(2)
 	@mkdir -p $(BUILD)/tb/logs
+	$(call cov_clear,tb-$(1))
 	@set -o pipefail; $(BUILD)/tb/$(2)/Vabt_tb +TEST=$(1) +SEED=$(3) +verilator+seed+$(3) +verilator+rand+reset+2 +verilator+quiet +verilator+error+limit+100 \
-	  $(TB_RUN_ARGS) 2>&1 | tee $(BUILD)/tb/logs/$(1).log
+	  $(call cov_file,tb-$(1)) $(TB_RUN_ARGS) 2>&1 | tee $(BUILD)/tb/logs/$(1).log
 endef
 
 $(eval $(call tb_test,smoke,default,1))

@@ -5,22 +5,25 @@ WALKER_RTL := rtl/abt_fifo.v rtl/abt_rr_arbiter.v rtl/abt_pte_check.v rtl/abt_wa
 	rtl/abt_walker.v rtl/abt_walk_cache_vs.v rtl/abt_walk_cache_g.v
 WALKER_TB := dv/sva/abt_walker_sva.sv dv/sva/abt_walk_cache_sva.sv \
 	$(WALKER_DIR)/walker_tb_pkg.sv $(WALKER_DIR)/tb_walker.sv
-WALKER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+WALKER_VFLAGS := $(VL_EXE) --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 	--x-assign unique --x-initial unique -Irtl --top-module tb_walker \
-	-CFLAGS -O1 -j $(or $(JOBS),4)
+	-CFLAGS -O1 $(COV_VFLAGS)
 WALKER_RUN := +verilator+rand+reset+2 +verilator+seed+7
 
-$(WALKER_BUILD)/g1/Vtb_walker: $(WALKER_RTL) $(WALKER_TB) $(WALKER_DIR)/unit.mk
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(WALKER_VFLAGS) -GGSTAGE_EN=1 -Mdir $(WALKER_BUILD)/g1 $(WALKER_RTL) $(WALKER_TB)
+$(WALKER_BUILD)/g%/Vtb_walker: $(WALKER_RTL) $(WALKER_TB) $(WALKER_DIR)/unit.mk
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(WALKER_VFLAGS) -GGSTAGE_EN=$* -Mdir $(@D) $(WALKER_RTL) $(WALKER_TB) \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	+@$(VL_MAKE) -C $(@D) -f Vtb_walker.mk Vtb_walker >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-$(WALKER_BUILD)/g0/Vtb_walker: $(WALKER_RTL) $(WALKER_TB) $(WALKER_DIR)/unit.mk
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(WALKER_VFLAGS) -GGSTAGE_EN=0 -Mdir $(WALKER_BUILD)/g0 $(WALKER_RTL) $(WALKER_TB)
+.PHONY: test-walker bin-test-walker
+bin-test-walker: $(WALKER_BUILD)/g1/Vtb_walker $(WALKER_BUILD)/g0/Vtb_walker
 
-.PHONY: test-walker
-test-walker: $(WALKER_BUILD)/g1/Vtb_walker $(WALKER_BUILD)/g0/Vtb_walker
-	$(WALKER_BUILD)/g1/Vtb_walker $(WALKER_RUN) +seed=11
-	$(WALKER_BUILD)/g0/Vtb_walker $(WALKER_RUN) +seed=12
+test-walker: bin-test-walker
+	$(call cov_clear,test-walker.g1 test-walker.g0)
+	$(WALKER_BUILD)/g1/Vtb_walker $(WALKER_RUN) +seed=11 $(call cov_file,test-walker.g1)
+	$(WALKER_BUILD)/g0/Vtb_walker $(WALKER_RUN) +seed=12 $(call cov_file,test-walker.g0)
 
 UNIT_TESTS += test-walker
+TEST_BINS += $(WALKER_BUILD)/g1/Vtb_walker $(WALKER_BUILD)/g0/Vtb_walker
+COV_RUNS += test-walker.g1 test-walker.g0

@@ -13,6 +13,7 @@ testbench notices it.
 | `class` | `control` when the line names a handshake, state, count, pointer or restart signal, `data` otherwise |
 | `old`, `new` | The line without its indent, before and after the fault |
 | `tests` | Make targets run in order until one fails |
+| `kill` | The test that kills the row in the least run time, the only one that CI runs |
 | `status`, `reason` | Empty for a row that a test must kill, otherwise `equivalent` or `waived` with the reason |
 
 `draw.sh` lists every line of the given files that holds one of its operators (`==`, `!=`, `&&`, `||`,
@@ -31,26 +32,30 @@ the table only if its mutant does not build or its line is gone, and later draws
 
 ## Running
 
-`make mutants` runs every row and `make mutants-ci` the rows that CI runs. `MUTANT_FILTER` (a regular
-expression on the file column) picks rows, and `MUTANT_JOBS` sets how many rows run at once (4 by default).
-Results go to `build/mutants/results.tsv`.
+`make mutants` runs every row against its `tests` in order, and `make mutants-ci` runs every row against its
+`kill` test only, which is what CI does. `MUTANT_MODE=survey` runs every test of each row and writes each
+verdict and the CPU time of its run to `survey.tsv`, and the `kill` column was chosen from such a survey.
+`MUTANT_FILTER` (a regular expression on the file column) picks rows, and `MUTANT_JOBS` sets how many rows
+run at once (all CPUs by default). Results go to `mutants/results.tsv` in the build folder.
 
 `run.sh` finds a row by its text, at the matching line nearest the recorded one, so lines that moved still
-count. A row whose text no longer appears is reported as `gone`. It first copies the tree and runs every
-test named by the selected rows on the unmutated copy. All of them must pass, because a test that already
-fails proves nothing about a mutant. Then each row gets its own copy with the fault applied.
+count. A row whose text no longer appears is reported as `gone`. Every test that the selected rows name must
+first pass on the unmutated tree, because a test that already fails proves nothing about a mutant. CI takes
+these verdicts from its coverage pass, and a run outside CI runs the tests first. Then each row gets its own
+copy of the tree with the fault applied.
 
 A mutant is killed when a test prints `TEST FAIL` or a design assertion fires. The testbench's cycle
 watchdog is a `TEST FAIL`. A build error, a time-out or a run without a verdict is no kill and fails the
-target. Rows marked `equivalent` are proved again with eqy from `<id>.eqy` instead of running tests, and rows
-marked `waived` are not run.
+target. The build and the run of a row have separate time limits (`MUTANT_BUILD_TIMEOUT`, 1,800 s, and
+`MUTANT_TIMEOUT`, 1,200 s). Rows marked `equivalent` are proved again with eqy from `<id>.eqy` instead of
+running tests, and rows marked `waived` are not run.
 
-A top-level mutant would rebuild the whole testbench, which takes about four minutes. We build with
-`--output-groups 0`, so Verilator writes one C++ file per split, and with ccache (`OBJCACHE=ccache`, cache
-under the build folder). The unmutated build fills the cache and a mutant then recompiles only the file that
-holds its module's code. With three build threads, a cold default testbench build took 319 s this way
-(227 s with Verilator's usual grouping of files), and a mutant build after it took 61 s, with 126 of 127
-compiles served from the cache. Without ccache on the path the runs still work, at full build time.
+A mutant is built exactly like the coverage pass, with the RTL instrumented and assertions on, and its copy
+keeps the build folder at the same place in its tree. Verilator writes one C++ file per split
+(`--output-groups 0`), and ccache (`OBJCACHE=ccache`, cache under the build folder) then serves every
+compile that the mutant leaves unchanged from the coverage pass's own builds, so a top-level mutant only
+runs Verilator and compiles the few splits that hold its line. Without ccache on the path the runs still
+work, at full build time.
 
 ## Results
 
