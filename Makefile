@@ -107,7 +107,9 @@ mutants-ci:
 	@MUTANT_MODE=kill bash dv/mutants/run.sh
 
 # CI steps, one after another, each under its own limit in minutes. Every step
-# runs even after a failure, and each prints its time.
+# runs even after a failure, and each prints its time. A step runs in its own
+# session, because the time-outs inside it start process groups of their own,
+# and whatever is left of the session at the end of the step is killed.
 CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal mutants-ci
 CI_LIMIT_lint-elab := 20
 CI_LIMIT_test-cov := 75
@@ -119,8 +121,10 @@ CI_LIMIT_mutants-ci := 45
 ci:
 	@status=0; for entry in $(foreach s,$(CI_STEPS),$(s)=$(CI_LIMIT_$(s))); do \
 	  step=$${entry%=*} limit=$${entry#*=} start=$$SECONDS; \
-	  timeout -k 60 $${limit}m $(MAKE) --no-print-directory $$step MUTANT_BASELINE=$(COV_DIR)/results.txt; \
-	  code=$$?; \
+	  setsid timeout -k 60 $${limit}m $(MAKE) --no-print-directory $$step \
+	    MUTANT_BASELINE=$(COV_DIR)/results.txt & \
+	  session=$$!; wait $$session; code=$$?; \
+	  pkill -KILL -s $$session; \
 	  case $$code in 0) verdict=pass;; 124|137) verdict="FAIL, stopped at its $$limit minute limit";; *) verdict=FAIL;; esac; \
 	  [ $$code -eq 0 ] || status=1; \
 	  echo "ci step $$step: $$verdict, $$((SECONDS - start)) s"; \

@@ -127,10 +127,15 @@ def main():
             print(f"run {name}: fail, its coverage is not counted")
         elif result != "pass":
             problems.append(f"run {name}: {result}")
-        elif os.path.exists(path):
-            present.append(path)
-        else:
+        elif not os.path.exists(path):
             problems.append(f"run {name}: pass, but no data file")
+        elif not read_points(path):
+            problems.append(f"run {name}: pass, but no points in its data file")
+        else:
+            present.append(path)
+    named = {os.path.basename(path).split(".")[0] for path in args.data}
+    for target in sorted(set(results) - named):
+        problems.append(f"test {target} has no data file in the report")
     print(f"runs: {len(args.data)}, " + ", ".join(f"{n} {v}" for v, n in sorted(verdicts.items())))
     if not present:
         broken("no coverage data")

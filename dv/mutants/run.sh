@@ -2,9 +2,8 @@
 # Apply each mutant of the table to its own copy of the tree and run its tests.
 # A mutant is killed when a test prints TEST FAIL or an assertion fires; a build
 # error, a time-out or a pass is no kill.
-#   MUTANT_MODE=all     the row's tests in order until one kills it (default)
-#   MUTANT_MODE=kill    only the test in the row's kill column
-#   MUTANT_MODE=survey  every test of the row, each verdict and run time kept
+#   MUTANT_MODE=all   the row's tests in order until one kills it (default)
+#   MUTANT_MODE=kill  only the test in the row's kill column, where it names one
 set -u
 root=$(pwd)
 table=$(realpath "${MUTANT_TABLE:-dv/mutants/mutants.tsv}")
@@ -60,9 +59,9 @@ run_test() {
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6 kill=$7 status=$8
-  local src="$out/$id/src" start=$SECONDS verdict=survived by=- at result cpu
+  local src="$out/$id/src" start=$SECONDS verdict=survived by=- at result cpu=0
   if [ "$status" = waived ]; then
-    echo "$id	waived	-	0"
+    echo "$id	waived	-	0	0"
     return
   fi
   rm -rf "${out:?}/$id"
@@ -74,12 +73,12 @@ run_one() {
       if (found == "" || d < best) { best = d; found = NR } }
     END { print found }' "$src/$file")
   if [ -z "$at" ]; then
-    echo "$id	gone	-	0"
+    echo "$id	gone	-	0	0"
     return
   fi
   OLD="$old" NEW="$new" LINE="$at" perl -pi -e 'if ($. == $ENV{LINE}) { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$src/$file"
   if cmp -s "$root/$file" "$src/$file"; then
-    echo "$id	not-applied	-	0"
+    echo "$id	not-applied	-	0	0"
     return
   fi
 
@@ -92,18 +91,12 @@ run_one() {
       verdict=no-verdict by=eqy
     fi
     tests=
-  elif [ "$mode" = kill ]; then
+  elif [ "$mode" = kill ] && [ -n "$kill" ]; then
     tests=$kill
-    [ -n "$tests" ] || verdict=no-kill-test
   fi
 
   for test in ${tests//,/ }; do
     read -r result cpu < <(run_test "$src" "$test" "$out/$id.$test.log")
-    if [ "$mode" = survey ]; then
-      echo "$id	$test	$result	$cpu" >>"$out/survey.tsv"
-      [ "$result" != fail ] || verdict=killed by=$test
-      continue
-    fi
     case $result in
       pass) ;;
       fail) verdict=killed by=$test; break ;;
@@ -112,7 +105,7 @@ run_one() {
   done
   rm -rf "${src:?}/$cov_build"
   [ "$verdict" != killed ] || rm -rf "${out:?}/$id"
-  echo "$id	$verdict	$by	$((SECONDS - start))"
+  echo "$id	$verdict	$by	$((SECONDS - start))	$cpu"
 }
 export -f copy_tree run_test run_one
 export root build out mode cov_build skip
@@ -125,7 +118,7 @@ count=$(wc -l <<<"$rows")
 # fails proves nothing about a mutant. CI takes the verdicts of its coverage
 # pass; otherwise the tests run here, and their builds seed the cache.
 if [ "$mode" = kill ]; then
-  needed=$(awk -F'\t' '$9 == "" { print $8 }' <<<"$rows" | sort -u | grep .)
+  needed=$(awk -F'\t' '$9 == "" { print ($8 == "" ? $7 : $8) }' <<<"$rows" | tr ',' '\n' | sort -u | grep .)
 else
   needed=$(awk -F'\t' '$9 == "" { print $7 }' <<<"$rows" | tr ',' '\n' | sort -u | grep .)
 fi
@@ -148,7 +141,6 @@ if [ -s "$out/baseline.txt" ]; then
   exit 1
 fi
 
-[ "$mode" != survey ] || rm -f "$out/survey.tsv"
 cut -f1-3,5-9 <<<"$rows" | tr '\t\n' '\0\0' | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ |
   sort | tee "$out/results.tsv"
 

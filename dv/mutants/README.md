@@ -33,10 +33,10 @@ the table only if its mutant does not build or its line is gone, and later draws
 ## Running
 
 `make mutants` runs every row against its `tests` in order, and `make mutants-ci` runs every row against its
-`kill` test only, which is what CI does. `MUTANT_MODE=survey` runs every test of each row and writes each
-verdict and the CPU time of its run to `survey.tsv`, and the `kill` column was chosen from such a survey.
+`kill` test only, which is what CI does. A row without a `kill` test runs all of its tests in CI as well.
 `MUTANT_FILTER` (a regular expression on the file column) picks rows, and `MUTANT_JOBS` sets how many rows
-run at once (all CPUs by default). Results go to `mutants/results.tsv` in the build folder.
+run at once (all CPUs by default). Results go to `mutants/results.tsv` in the build folder, one line a row
+with its verdict, the test that decided it, the row's time and the CPU time of that test's run, in seconds.
 
 `run.sh` finds a row by its text, at the matching line nearest the recorded one, so lines that moved still
 count. A row whose text no longer appears is reported as `gone`. Every test that the selected rows name must
@@ -59,55 +59,53 @@ work, at full build time.
 
 ## Results
 
-Of the 30 rows, 27 are killed, M24 is proved equivalent and M13 and M34 are waived. The table below is
-from a full run of all rows (two rows at a time, three build threads each, on a shared 8-CPU machine under
-a load of 7 to 12), with M01, M04, M17, M24 and M34 taken from a second run after their new tests and
-status were added. A row's time includes its build.
+Of the 30 rows, 27 are killed, M24 is proved equivalent and M13 and M34 are waived. The tests of a row are
+listed from the shortest run to the longest (as measured in the coverage pass), and `make mutants` stops at
+the first test that kills the row, which became its `kill` test. M14 and M23 are killed only late in that
+first test (by a model error in `tb-random_single` and by the cycle watchdog), so the other tests of these
+two rows were also run, and the quickest kill was taken. The table gives the CPU time of the kill run alone,
+from a run of all rows on coverage builds, three rows at a time, on a shared 8-CPU machine.
 
-| Row | File | Class | Status | By | Time (s) |
+| Row | File | Class | Status | Kill test | CPU (s) |
 | --- | --- | --- | --- | --- | --- |
-| M01 | `abt_shootdown.v` | data | killed | `tb-l1_broadcast_fields` | 60 |
-| M03 | `abt_miss_table.v` | control | killed | `tb-random_single` | 38 |
-| M04 | `abt_miss_table.v` | control | killed | `tb-fill_compare_backlog` | 53 |
-| M05 | `abt_slice_array.v` | data | killed | `test-slice` | 9 |
-| M07 | `abt_ltag_map.v` | control | killed | `tb-tag_exhaustion` | 156 |
-| M08 | `abt_miss_table.v` | control | killed | `tb-random_single` | 187 |
-| M09 | `abt_cmd_regs.v` | data | killed | `tb-reg_reset_values` | 63 |
-| M12 | `abt_miss_table.v` | data | killed | `tb-random_single` | 157 |
+| M01 | `abt_shootdown.v` | data | killed | `tb-l1_broadcast_fields` | 1.4 |
+| M03 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.7 |
+| M04 | `abt_miss_table.v` | control | killed | `tb-fill_compare_backlog` | 1.1 |
+| M05 | `abt_slice_array.v` | data | killed | `test-slice` | 0.1 |
+| M07 | `abt_ltag_map.v` | control | killed | `test-ltag_map` | 1.3 |
+| M08 | `abt_miss_table.v` | control | killed | `tb-walk_slot_starvation` | 1.1 |
+| M09 | `abt_cmd_regs.v` | data | killed | `tb-reg_reset_values` | 1.2 |
+| M12 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 1.0 |
 | M13 | `abt_miss_table.v` | control | waived | - | - |
-| M14 | `abt_core_port.v` | data | killed | `tb-reset_in_traffic` | 141 |
-| M15 | `abt_walker.v` | data | killed | `test-walker` | 19 |
-| M16 | `abt_miss_table.v` | data | killed | `tb-random_single` | 191 |
-| M17 | `abt_miss_table.v` | data | killed | `tb-fill_compare_backlog` | 53 |
-| M18 | `abt_cmd_regs.v` | data | killed | `tb-reg_w1c_irq` | 38 |
-| M19 | `abt_slice.v` | data | killed | `test-slice` | 9 |
-| M20 | `abt_walker.v` | control | killed | `test-walker` | 17 |
-| M21 | `abt_miss_table.v` | control | killed | `tb-random_single` | 41 |
-| M22 | `abt_miss_table.v` | data | killed | `tb-random_single` | 163 |
-| M23 | `abt_cmd_regs.v` | control | killed | `tb-reg_w1c_irq` | 123 |
-| M24 | `abt_fifo.v` | control | equivalent | `eqy` | 14 |
-| M25 | `abt_slice_array.v` | data | killed | `test-slice` | 9 |
-| M26 | `abt_miss_table.v` | data | killed | `tb-random_single` | 46 |
-| M27 | `abt_cmd_regs.v` | control | killed | `tb-reg_w1c_irq` | 44 |
-| M28 | `abt_miss_table.v` | control | killed | `tb-random_single` | 43 |
-| M29 | `abt_ltag_map.v` | control | killed | `tb-random_single` | 40 |
-| M30 | `abt_cmd_regs.v` | control | killed | `tb-reg_reset_values` | 48 |
-| M31 | `abt_pte_port.v` | control | killed | `tb-random_single` | 43 |
-| M32 | `abt_superpage.v` | data | killed | `test-slice` | 9 |
-| M33 | `abt_miss_table.v` | data | killed | `tb-random_single` | 187 |
+| M14 | `abt_core_port.v` | data | killed | `tb-random_single` | 47.3 |
+| M15 | `abt_walker.v` | data | killed | `test-walker` | 13.6 |
+| M16 | `abt_miss_table.v` | data | killed | `tb-walk_slot_starvation` | 0.7 |
+| M17 | `abt_miss_table.v` | data | killed | `tb-fill_compare_backlog` | 0.9 |
+| M18 | `abt_cmd_regs.v` | data | killed | `tb-global_queue_full` | 1.4 |
+| M19 | `abt_slice.v` | data | killed | `test-slice` | 0.1 |
+| M20 | `abt_walker.v` | control | killed | `test-walker` | 0.1 |
+| M21 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.6 |
+| M22 | `abt_miss_table.v` | data | killed | `tb-walk_slot_starvation` | 0.6 |
+| M23 | `abt_cmd_regs.v` | control | killed | `tb-reg_access_rules` | 123.8 |
+| M24 | `abt_fifo.v` | control | equivalent | `eqy` | - |
+| M25 | `abt_slice_array.v` | data | killed | `test-slice` | 0.1 |
+| M26 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 1.2 |
+| M27 | `abt_cmd_regs.v` | control | killed | `tb-reg_w1c_irq` | 1.9 |
+| M28 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.8 |
+| M29 | `abt_ltag_map.v` | control | killed | `test-ltag_map` | 1.1 |
+| M30 | `abt_cmd_regs.v` | control | killed | `tb-reg_reset_values` | 1.2 |
+| M31 | `abt_pte_port.v` | control | killed | `tb-cold_nested_reads` | 0.6 |
+| M32 | `abt_superpage.v` | data | killed | `test-slice` | 2.4 |
+| M33 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 0.5 |
 | M34 | `abt_ltag_map.v` | control | waived | - | - |
 
-The full run took 1,869 s. The baseline (a cold testbench build, the two unit testbenches and every named
-test on the unmutated tree) took 681 s and the rows 1,188 s, or 2,353 s of row time. Rows killed by a
-short test take 40 to 60 s, and rows killed by the cycle watchdog or late in `tb-random_single` take up to
-190 s. The rows of the slice and walker (M05, M15, M19, M20, M25, M32) take under 20 s each after the
-baseline has built both unit testbenches. `make mutants-ci` runs only these six and took 161 s, 111 s of
-it the baseline. All 30 rows take about half an hour, which does not fit the CI budget next to coverage, so
-`make mutants` runs them outside CI.
+A row's build is much longer than its kill run. Verilator takes about 50 s of CPU time on the top level, and
+ccache serves all but the few splits that hold the mutated line, so a top-level row costs one to two minutes
+of CPU time in all. The slice and walker rows build their small testbenches in a few seconds.
 
 ## Survivors
 
-The first full run left six survivors.
+Full runs have left seven survivors so far.
 
 | Row | Fault | Outcome |
 | --- | --- | --- |
@@ -116,7 +114,8 @@ The first full run left six survivors.
 | M17 | A walk result invalidated with no miss attached is not marked stale | The odd rounds of `tb-fill_compare_backlog` remap and fence that page while its context lingers, then look it up again. The mutant answers from the old result and `a_response_fresh` fires. The test uses fresh pages in every round and resolves every core's tag first, because tag resolution after a flush spread the backlog out and hid this fault. |
 | M24 | The FIFO count resets to a zero constant two bits narrower | The constant is still zero. `M24.eqy` proves the FIFO equivalent at the command queue size. |
 | M13 | The pending masks of the walk contexts reset to all ones | Waived. The mask is cleared when a context is allocated and is read only in ANSWER, which a context reaches only after an allocation. |
-| M34 | The tag map resolve stage resets to valid | Waived. The stage acts only for the port in `sel_port_reg`, which resets to zero, and the register is rewritten in the first cycle after reset. |
+| M34 | The tag map resolve stage resets to valid | Waived. The stage acts only for the port in `sel_port_reg`, which resets to zero, and the register is rewritten in the first cycle after reset. `test-ltag_map` does not kill it either. |
+| M07 | Every requesting port gets a claim bit in a cycle without an eviction | Killed by `tb-tag_exhaustion` until freed tags went to the claiming ports first. Since then it passes every top-level test of its row, and the tag map unit test kills it (a port waits past its bound for a tag), so `test-ltag_map` now leads the row. |
 
 An eqy proof of M34 was tried on the whole tag map but splits into about 14,000 partitions, and M13 sits in
 the much larger miss table, so both stay waived. A sequential proof from reset would need its own miter.
