@@ -56,6 +56,8 @@ all: lint elab test
 -include dv/qemu/qemu.mk
 -include dv/coverage/coverage.mk
 -include syn/synth.mk
+-include syn/pnr.mk
+-include dv/gate/gate.mk
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))

@@ -328,9 +328,11 @@ A core port holds the tag of its current V=0 and V=1 contexts. A context write
 clears the affected one, and the next lookup in that mode waits while the
 port resolves it: an ACTIVE key match returns that tag, otherwise a FREE tag
 is allocated, otherwise the least recently resolved ACTIVE tag that no core
-holds is retired and the port waits for the scrubber. One port is served per
-cycle, round-robin. A port loads the answer only if the tag is still ACTIVE
-and is not retiring in that cycle. Otherwise it resolves again.
+holds is retired and the port waits for the scrubber. Among those, a tag that
+no lookup, miss or fill holds either is taken first, because a tag held by a
+miss stays RETIRED until the walk answers. One port is served per cycle,
+round-robin. A port loads the answer only if the tag is still ACTIVE and is
+not retiring in that cycle. Otherwise it resolves again.
 
 A port that retired a tag this way holds a claim until it is answered, and it
 retires no second tag while its claim stands. Every claim is owed one of the
@@ -339,14 +341,22 @@ there are more FREE tags than claims. Otherwise it retires a tag of its own
 and waits too. For example, when all 32 tags are ACTIVE and core 0 has retired
 tag 12, a new context from core 1 that arrives in the cycle the sweep frees
 tag 12 does not take it. Core 1 retires another tag and is answered after the
-next sweep. Freed tags go to the waiting ports in round-robin order, not in the
-order of their claims.
+next sweep.
 
-A claim holds a port back only while some tag is RETIRED or being retired.
-When none is, nothing will come back for the port (its key changed while it
-waited, or its new tag was retired before the answer), so it retires another
-tag when it is next served. A waiting port therefore always has a RETIRED tag
-on its way back, and it waits only for a sweep.
+Claims are answered in the order they began. An age matrix over the eight
+ports records that order, and while a tag is FREE and a claim waits, the
+oldest claim is picked ahead of the round robin and allocates in the next
+cycle. A younger claim that is selected meanwhile does not allocate. Every
+claim ahead of a new one retired its tag earlier, so all those tags are in
+the first sweep that starts after the new claim, and a port waits for at
+most the rest of the running sweep and one more. A port that resolves
+without a claim keeps the plain round-robin path, with no extra cycle.
+
+A claim holds a port back only while some tag is RETIRED, being retired or
+FREE for an older claim. When none is, nothing will come back for the port
+(its key changed while it waited, or its new tag was retired before the
+answer), so it retires another tag when it is next served. A waiting port
+therefore always has a tag on its way back, and it waits only for sweeps.
 
 A RETIRED entry keeps its fields until it is freed. It is freed when a sweep
 that started after its retirement has finished in all eight slices, or a
@@ -365,17 +375,33 @@ Scrubber
 ~~~~~~~~
 
 The scrubber is idle until the map reports RETIRED tags that need a sweep. A
-sweep snapshots them as its mask and walks sets 0 to 127 in every slice, with
-a set counter per slice. In each granted slot the slice reads the set and
-clears the valid bit of every way whose tag is in the mask, except a way that
-a fill wrote after the scrub read. Superpage and walk-cache entries of
-retiring tags are cleared by mask in the retirement cycle, so the sweep only
-deals with the SRAM ways. When all eight slices are through, the mask goes
-back to the map.
+sweep snapshots them as its mask and walks sets 0 to 127 in every slice. Each
+slice has its own set counter, which steps on every scrub grant, so
+back-to-back scrub slots read consecutive sets and no set is read twice. The
+counter is a flop and the grant only selects it onto the SRAM address, as it
+does the lookup set. In the granted slot the slice reads the set, in the next
+cycle it clears the valid bit of every way whose tag is in the mask, and in
+the cycle after that it raises ``scr_done``. The sweep ends when every slice
+has been granted all 128 sets and the last ``scr_done`` is back, because only
+then has the last clear landed, and the mask goes back to the map.
+Superpage and walk-cache entries of retiring tags are cleared by mask in the
+retirement cycle, so the sweep only deals with the SRAM ways.
 
-When no tag is FREE and a port waits, the sweep becomes urgent and takes every
-other slot of each slice, so it finishes in about 256 cycles whatever the
-lookup load.
+A fill reads its set, compares, and writes in a later slot, so a scrub slot
+can fall in between. For example, a fill reads set 9 in cycle 10, the
+scrubber gets the slot of cycle 11 while the fill compares, and its clear of
+set 9 lands in cycle 12 together with the fill write. The write wins for its
+own way, because the scrub read the old contents. A fill makes its way valid
+only if its tag is still ACTIVE in the write cycle, so a fill whose tag
+retired after its compare leaves the way invalid and cannot revive a way that
+a scrub has cleared. The tags in a sweep's mask were RETIRED before the sweep
+started, so every fill of them that a sweep can miss writes an invalid way.
+
+An idle sweep reads one set a cycle. When no tag is FREE and a port waits,
+the sweep becomes urgent and takes every other slot of each slice, so it
+reads a set every two cycles whatever the lookup load. Fill and probe slots
+still go first. The sweep times are given in the interface specification
+(Invalidation, Scrubber sweeps).
 
 Invalidation
 ------------

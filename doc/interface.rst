@@ -511,6 +511,30 @@ The block holds ``s_core_req_ready`` low in these cases only:
 
 A context write is accepted whenever the core has no fence outstanding.
 
+Local tag waits
+~~~~~~~~~~~~~~~
+
+When no local tag is FREE, a core whose lookup finds no tag for its context
+retires an unused tag and claims one of the tags that the scrubber frees.
+Claims are answered in the order they began. With eight cores, at most seven
+claims are ahead of a new one, and each of them retired its tag before the
+new claim did, so all those tags are in the first sweep that starts after
+the new claim. The lookup therefore waits for the rest of the running sweep,
+one more sweep, and the cycles it takes to retire a tag and hand out the
+freed ones.
+
+Under full load the wait is at most 600 cycles, from the first cycle in which
+the lookup is presented and its context has no tag to its handshake. Full
+load means that all eight cores issue lookups and switch among more contexts
+than there are tags, so every sweep is urgent and takes the 258 cycles given
+for an urgent sweep. The figure is two such sweeps plus 84 cycles. Each fill
+or probe slot that lengthens one of the two sweeps adds a cycle, as it does
+to the sweep. A tag retired while a miss still holds it comes back only when
+that miss is answered, so the bound assumes that the retired tags have no
+other holder when their sweep ends. The block retires such a tag only when
+every unused tag has a holder. A command that retires a tag in the cycle it
+is handed out makes that core claim again, which can add a sweep.
+
 Context writes
 ~~~~~~~~~~~~~~
 
@@ -973,6 +997,39 @@ has been restarted four times (the restart limit) is protected. The engine
 does not start a command that covers the context of a protected walk until
 that walk has answered its misses. The acknowledge bounds count from the
 start, so they still hold, but the accept of such a command waits.
+
+Scrubber sweeps
+~~~~~~~~~~~~~~~
+
+A retired local tag becomes FREE again only after a scrubber sweep that
+started after its retirement has finished, so the time a lookup waits for a
+tag (with ``s_core_req_ready`` low) follows from the sweep time below. A
+sweep starts in cycle *s*, in which the scrubber is idle and the tag map
+reports a retired tag that no finished sweep has covered. It reads each of
+the 128 sets of every slice once, one set in each slot that the slice gives
+to the scrubber, and it ends with ``sweep_done`` in cycle *s* + *T*. A tag
+retired after cycle *s* waits for the next sweep, which can start in cycle
+*s* + *T* + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Traffic during the sweep
+     - *T* (cycles)
+   * - None (idle sweep)
+     - 130
+   * - A port waits for a tag for the whole sweep (urgent sweep), and every
+       slice has a lookup to take in every cycle, with no fills or probes
+     - 258
+
+An ordinary sweep takes only the slots that no lookup, fill or probe wants,
+so under lookup load its time has no bound. An urgent sweep takes at least
+every other slot of each slice from the lookups, whatever their load. Fill
+and probe slots go ahead of it, and each one can delay it by a cycle, so an
+urgent sweep ends within 258 cycles plus the number of fill and probe slots
+of the busiest slice during the sweep. The testbench takes *s* and *s* + *T*
+from the scrubber (``u_scrubber``, ``sweep_need`` and ``sweep_done``).
 
 PTE fetch port
 --------------
