@@ -108,27 +108,38 @@ mutants:
 mutants-ci:
 	@MUTANT_MODE=kill bash dv/mutants/run.sh
 
-# CI steps, one after another, each under its own limit in minutes. Every step
-# runs even after a failure, and each prints its time. A step runs in its own
-# session, because the time-outs inside it start process groups of their own,
-# and whatever is left of the session at the end of the step is killed.
+# CI steps, one after another, each under its own limit in minutes. The
+# limits, with the two install limits of .ci/run, add up to 110 minutes, so
+# even several hangs end the run inside the 120 minutes that CI allows. Every
+# step runs even after a failure, and each prints its wall and CPU time. A
+# step runs in its own session, because the time-outs inside it start process
+# groups of their own, and whatever is left of the session is killed.
 CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal mutants-ci
-CI_LIMIT_lint-elab := 20
-CI_LIMIT_test-cov := 75
-CI_LIMIT_coverage-ci := 10
-CI_LIMIT_qemu-ci := 15
-CI_LIMIT_formal := 45
-CI_LIMIT_mutants-ci := 45
+CI_LIMIT_lint-elab := 8
+CI_LIMIT_test-cov := 40
+CI_LIMIT_coverage-ci := 3
+CI_LIMIT_qemu-ci := 5
+CI_LIMIT_formal := 16
+CI_LIMIT_mutants-ci := 23
+
+# CPU time (user plus system) of the reaped children, in seconds. The times
+# builtin must run in the recipe's own shell, because a subshell starts from
+# zero, so it writes to a file.
+CI_TIMES = times >$(BUILD)/ci.times
+CI_CPU = awk 'NR == 2 { split($$0, part, /[ms]+/); printf "%.0f", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' $(BUILD)/ci.times
 
 ci:
-	@status=0; for entry in $(foreach s,$(CI_STEPS),$(s)=$(CI_LIMIT_$(s))); do \
+	@mkdir -p $(BUILD); status=0; $(CI_TIMES); total=$$($(CI_CPU)); \
+	for entry in $(foreach s,$(CI_STEPS),$(s)=$(CI_LIMIT_$(s))); do \
 	  step=$${entry%=*} limit=$${entry#*=} start=$$SECONDS; \
+	  $(CI_TIMES); cpu=$$($(CI_CPU)); \
 	  setsid timeout -k 60 $${limit}m $(MAKE) --no-print-directory $$step \
 	    MUTANT_BASELINE=$(COV_DIR)/results.txt & \
 	  session=$$!; wait $$session; code=$$?; \
 	  pkill -KILL -s $$session; \
 	  case $$code in 0) verdict=pass;; 124|137) verdict="FAIL, stopped at its $$limit minute limit";; *) verdict=FAIL;; esac; \
 	  [ $$code -eq 0 ] || status=1; \
-	  echo "ci step $$step: $$verdict, $$((SECONDS - start)) s"; \
+	  $(CI_TIMES); echo "ci step $$step: $$verdict, $$((SECONDS - start)) s, $$(($$($(CI_CPU)) - cpu)) s CPU"; \
 	done; \
+	$(CI_TIMES); echo "ci steps: $$(($$($(CI_CPU)) - total)) s CPU"; \
 	exit $$status
