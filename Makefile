@@ -3,6 +3,7 @@ SHELL := /bin/bash
 BUILD ?= build
 export BUILD
 NPROC ?= $(shell nproc)
+export NPROC
 VERILATOR ?= verilator
 YOSYS ?= yosys
 SLANG ?= slang

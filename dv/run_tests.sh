@@ -2,7 +2,7 @@
 # Run make test targets in parallel and summarize; known failures come from the README table.
 set -u
 build=${BUILD:-build}
-jobs=${TEST_JOBS:-$(nproc)}
+jobs=${TEST_JOBS:-${NPROC:-$(nproc)}}
 mkdir -p "$build/logs"
 
 run_one() {

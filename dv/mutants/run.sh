@@ -10,7 +10,7 @@ table=$(realpath "${MUTANT_TABLE:-dv/mutants/mutants.tsv}")
 build=${BUILD:-build}
 out=$(realpath -m "$build/mutants")
 mode=${MUTANT_MODE:-all}
-jobs=${MUTANT_JOBS:-$(nproc)}
+jobs=${MUTANT_JOBS:-${NPROC:-$(nproc)}}
 mkdir -p "$out"
 
 # Mutants build and run like the coverage pass. Each copy keeps the pass's
