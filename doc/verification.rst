@@ -402,9 +402,9 @@ These cover points must each be hit:
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` builds the four top-level builds and the slice and walker
-unit testbenches with Verilator line, branch and user coverage, runs every
-top-level test and both unit tests on their fixed seeds, and merges the data.
+``make coverage`` builds the four top-level builds and the unit testbenches
+with Verilator line, branch and user coverage, runs every top-level and unit
+test on its fixed seed, and merges the data.
 Testbench code is not instrumented. A line counts as hit when any point that
 spans it was hit, and every arm of an ``if``, ``case`` or ``?:`` counts as one
 branch, summed over instances and builds. The report prints these figures per
@@ -414,9 +414,12 @@ an RTL file has no points, or when a run that did not report a failure left no
 data. A failing test exits before it writes its data, so its coverage is not
 counted and ``make test`` reports the failure.
 
-The builds run one at a time and each test starts as soon as its own build is
-there. Within a whole CI run on an 8-CPU machine the coverage step took
-about 40 minutes, most of it in the four instrumented top-level builds.
+The coverage data comes from the test pass itself. ``make test-cov`` builds
+every parameter set and unit testbench once, instrumented and with assertions
+on, runs every test once and takes both its verdict and its data from that
+run. ``make coverage`` is that pass followed by the report. ``make test`` runs
+the same tests with the same seeds on uninstrumented builds and gives the
+same verdicts, so it stays the quick check while a change is in progress.
 
 The last full run (82 runs, all passing) gave the figures below.
 
@@ -876,6 +879,63 @@ run. A row leaves the table only if it does not build or its line is gone,
 and later draws only add rows. A surviving mutant gets a new test or is
 proved equivalent with eqy or mcy, and at most two are waived, each with a
 reason.
+
+CI runs every row against the test in its ``kill`` column, the shortest run
+that kills it, and ``make mutants`` runs a row's tests in order until one
+kills it. Rows run side by side, each on its own copy of the tree, built like
+the coverage pass with assertions on. The copies share the pass's compiler
+cache, so a row compiles only the parts of the model that its line changes.
+A test that prints ``TEST FAIL`` or a design assertion that fires kills the
+row, and the testbench's cycle watchdog ends a hung run with ``TEST FAIL``.
+A build error, a time-out or a run without a verdict is never a kill and
+fails the step.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the packages that the checks use and then runs
+``make ci``. Its steps run one after another, each in its own process session
+and under its own time limit, and every step runs even after an earlier one
+has failed. Within a step the work is spread over ``NPROC`` jobs, the CPU
+count unless it is set, and ``TEST_JOBS`` and ``MUTANT_JOBS`` can set the test
+and mutant parallelism on their own. Each step prints its verdict, its wall
+time and its CPU time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 65 15
+
+   * - Step
+     - What runs
+     - Limit (min)
+   * - install
+     - ``apt-get update`` and ``apt-get install`` in ``.ci/run``
+     - 5 and 10
+   * - ``lint-elab``
+     - Verilator and slang lint and Yosys elaboration of the four builds, all
+       side by side
+     - 8
+   * - ``test-cov``
+     - every unit and top-level test, once, on coverage builds
+     - 40
+   * - ``coverage-ci``
+     - the coverage report and its targets, from the data of ``test-cov``
+     - 3
+   * - ``qemu-ci``
+     - the QEMU cross-check cases
+     - 5
+   * - ``formal``
+     - the default tasks of every SymbiYosys job, side by side
+     - 16
+   * - ``mutants-ci``
+     - all 30 mutant rows against their ``kill`` tests
+     - 23
+
+The limits add up to 110 minutes, so a run ends inside the 120 minutes that
+CI allows even when several steps hang. A step that reaches its limit fails,
+and whatever is left of its session is killed. The whole of ``make ci`` must
+need no more than about 200 CPU-minutes (user and system time), so that two
+CPUs finish it in time, and we aim for 100.
 
 Status
 ------

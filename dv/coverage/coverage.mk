@@ -22,11 +22,6 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
-# Coverage below its target fails the check unless the README lists the miss.
-# A check that cannot run (exit 2) fails it always.
-coverage-ci:
-	@$(COV_REPORT); status=$$?; \
-	if [ $$status -eq 1 ] && grep -q '^| missed target | `coverage` |' README.md; then \
-	  echo "coverage: below target, listed as a known issue"; status=0; \
-	fi; \
-	exit $$status
+# CI reads the data of its test pass. Coverage under target fails, and so
+# does a report that cannot run.
+coverage-ci: coverage-report
