@@ -89,9 +89,15 @@ lint-elab:
 bins:
 	@$(MAKE) --no-print-directory -s -k -j$(NPROC) $(TEST_BINS)
 
+# The longest runs start first, so that none of them is left running alone
+# at the end
+TEST_FIRST := tb-shootdown_bound_full_load tb-reset_in_traffic tb-shootdown_bound_nolink \
+  tb-random_nested_s2 tb-reset_one_cycle tb-random_resets tb-random_nested_s3
+TEST_ORDER = $(filter $(TEST_FIRST),$(TOP_TESTS)) $(UNIT_TESTS) $(filter-out $(TEST_FIRST),$(TOP_TESTS))
+
 test:
 	@$(MAKE) --no-print-directory bins || true
-	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	@bash dv/run_tests.sh $(TEST_ORDER)
 
 clean:
 	rm -rf $(BUILD)
