@@ -122,12 +122,12 @@ mutants-ci:
 # step runs in its own session, because the time-outs inside it start process
 # groups of their own, and whatever is left of the session is killed.
 CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal mutants-ci
-CI_LIMIT_lint-elab := 8
-CI_LIMIT_test-cov := 40
+CI_LIMIT_lint-elab := 6
+CI_LIMIT_test-cov := 45
 CI_LIMIT_coverage-ci := 3
 CI_LIMIT_qemu-ci := 5
-CI_LIMIT_formal := 16
-CI_LIMIT_mutants-ci := 23
+CI_LIMIT_formal := 15
+CI_LIMIT_mutants-ci := 26
 
 # CPU time (user plus system) of the reaped children, in seconds. The times
 # builtin must run in the recipe's own shell, because a subshell starts from
@@ -140,7 +140,7 @@ ci:
 	for entry in $(foreach s,$(CI_STEPS),$(s)=$(CI_LIMIT_$(s))); do \
 	  step=$${entry%=*} limit=$${entry#*=} start=$$SECONDS; \
 	  $(CI_TIMES); cpu=$$($(CI_CPU)); \
-	  setsid timeout -k 60 $${limit}m $(MAKE) --no-print-directory $$step \
+	  setsid timeout -k 10 $${limit}m $(MAKE) --no-print-directory $$step \
 	    MUTANT_BASELINE=$(COV_DIR)/results.txt & \
 	  session=$$!; wait $$session; code=$$?; \
 	  pkill -KILL -s $$session; \

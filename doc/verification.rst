@@ -910,14 +910,14 @@ time and its CPU time.
      - Limit (min)
    * - install
      - ``apt-get update`` and ``apt-get install`` in ``.ci/run``
-     - 5 and 10
+     - 4 and 6
    * - ``lint-elab``
      - Verilator and slang lint and Yosys elaboration of the four builds, all
        side by side
-     - 8
+     - 6
    * - ``test-cov``
      - every unit and top-level test, once, on coverage builds
-     - 40
+     - 45
    * - ``coverage-ci``
      - the coverage report and its targets, from the data of ``test-cov``
      - 3
@@ -926,10 +926,10 @@ time and its CPU time.
      - 5
    * - ``formal``
      - the default tasks of every SymbiYosys job, side by side
-     - 16
+     - 15
    * - ``mutants-ci``
      - all 30 mutant rows against their ``kill`` tests
-     - 23
+     - 26
 
 The limits add up to 110 minutes, so a run ends inside the 120 minutes that
 CI allows even when several steps hang. A step that reaches its limit fails,
