@@ -144,9 +144,14 @@ ci:
 	    MUTANT_BASELINE=$(COV_DIR)/results.txt & \
 	  session=$$!; wait $$session; code=$$?; \
 	  pkill -KILL -s $$session; \
-	  case $$code in 0) verdict=pass;; 124|137) verdict="FAIL, stopped at its $$limit minute limit";; *) verdict=FAIL;; esac; \
+	  $(CI_TIMES); cpu="$$(($$($(CI_CPU)) - cpu)) s CPU"; \
+	  case $$code in \
+	    0) verdict=pass;; \
+	    124|137) verdict="FAIL, stopped at its $$limit minute limit" cpu="CPU not counted";; \
+	    *) verdict=FAIL;; \
+	  esac; \
 	  [ $$code -eq 0 ] || status=1; \
-	  $(CI_TIMES); echo "ci step $$step: $$verdict, $$((SECONDS - start)) s, $$(($$($(CI_CPU)) - cpu)) s CPU"; \
+	  echo "ci step $$step: $$verdict, $$((SECONDS - start)) s, $$cpu"; \
 	done; \
 	$(CI_TIMES); echo "ci steps: $$(($$($(CI_CPU)) - total)) s CPU"; \
 	exit $$status
