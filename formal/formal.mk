@@ -2,6 +2,9 @@
 # job runs as its own make target, so make -j runs them side by side. A task
 # fails on anything but DONE (PASS), and a failing task fails the target
 # unless the README's known-issues table lists its job as a failing proof.
+# Each task has its own work prefix, because tasks of one job under one
+# prefix share sby's status database, and two of them starting at once can
+# fail to open it.
 FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
 FORMAL_TIMEOUT ?= 2400
 
@@ -26,8 +29,8 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(FORMAL_ORDER:%=formal-%)
 
 $(FORMAL_TASKS:%=formal-%): formal-%:
-	@job=$(basename $*); log=$(BUILD)/formal/$*.log; start=$$SECONDS; \
-	timeout -k 30 $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$$job \
+	@mkdir -p $(BUILD)/formal; job=$(basename $*); log=$(BUILD)/formal/$*.log; start=$$SECONDS; \
+	timeout -k 30 $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$* \
 	  $(filter %/$(basename $*).sby,$(FORMAL_JOBS)) $(patsubst .%,%,$(suffix $*)) > $$log 2>&1; \
 	code=$$?; took="$$((SECONDS - start)) s"; \
 	if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log && ! grep 'DONE (' $$log | grep -qv 'DONE (PASS'; then \
