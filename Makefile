@@ -2,6 +2,8 @@
 SHELL := /bin/bash
 BUILD ?= build
 export BUILD
+NPROC ?= $(shell nproc)
+export NPROC
 VERILATOR ?= verilator
 YOSYS ?= yosys
 SLANG ?= slang
@@ -19,14 +21,34 @@ XLINK_nolink := 0
 GSTAGE_min := 0
 XLINK_min := 0
 
+# Simulation builds. Verilator only writes the model, and its C++ is compiled
+# through this make, so that -j bounds the compile jobs of every build at once.
+# Each split is its own C++ file, so ccache serves every file that an edit
+# leaves unchanged.
+VL_EXE := --main --exe --timing --output-groups 0
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+VL_OPT ?= -O1
+VL_MAKE = $(MAKE) --no-print-directory -s OBJCACHE=$(OBJCACHE) OPT_FAST=$(VL_OPT)
+
+# Coverage builds (COVERAGE=1) instrument the RTL, and every run writes its
+# own data file under $(BUILD)/dat
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+COV_VFLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+cov_file = +verilator+coverage+file+$(BUILD)/dat/$(1).dat
+cov_clear = @mkdir -p $(BUILD)/dat && rm -f $(1:%=$(BUILD)/dat/%.dat)
+endif
+
 UNIT_TESTS :=
 TOP_TESTS :=
+TEST_BINS :=
+COV_RUNS :=
 
-.PHONY: all ci lint elab test coverage formal mutants model synth pnr qemu clean
+.PHONY: all ci lint elab lint-elab test bins coverage formal mutants mutants-ci model synth pnr qemu clean
 
 all: lint elab test
-
-ci: lint elab test qemu-ci formal coverage-ci mutants-ci
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
@@ -59,8 +81,23 @@ elab-%:
 	  flatten; opt_clean; check -assert"
 	@echo "elab $*: clean"
 
+lint-elab:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target lint elab
+
+# Every binary first, with all compile jobs under one -j. A build that fails
+# here fails each of its tests below.
+bins:
+	@$(MAKE) --no-print-directory -s -k -j$(NPROC) $(TEST_BINS)
+
+# The longest runs start first, so that none of them is left running alone
+# at the end
+TEST_FIRST := tb-shootdown_bound_full_load tb-reset_in_traffic tb-shootdown_bound_nolink \
+  tb-random_nested_s2 tb-reset_one_cycle tb-random_resets tb-random_nested_s3
+TEST_ORDER = $(filter $(TEST_FIRST),$(TOP_TESTS)) $(UNIT_TESTS) $(filter-out $(TEST_FIRST),$(TOP_TESTS))
+
 test:
-	@bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	@$(MAKE) --no-print-directory bins || true
+	@bash dv/run_tests.sh $(TEST_ORDER)
 
 clean:
 	rm -rf $(BUILD)
@@ -69,17 +106,52 @@ clean:
 qemu-ci:
 	@bash dv/run_tests.sh $(QEMU_TESTS)
 
-# Coverage below its target fails the check unless the README lists the miss
-coverage-ci:
-	@$(MAKE) --no-print-directory coverage || \
-	  { grep -q '^| missed target | `coverage` |' README.md && echo "coverage: below target, listed as a known issue"; }
-
-# Mutants: each row of the table applied to a copy of the tree and run against its tests
+# Mutants: each row of the table applied to a copy of the tree. make mutants
+# runs a row's tests in order until one fails, CI only the test that the
+# table names as the row's shortest kill.
 mutants:
 	@bash dv/mutants/run.sh
 
-# CI runs the rows of the units with their own testbench. All 30 rows take about half an hour
-# (see the mutants README), which the CI budget cannot hold next to coverage.
-MUTANT_CI_FILTER := abt_slice|abt_superpage|abt_walk
 mutants-ci:
-	@MUTANT_FILTER='$(MUTANT_CI_FILTER)' bash dv/mutants/run.sh
+	@MUTANT_MODE=kill bash dv/mutants/run.sh
+
+# CI steps, one after another, each under its own limit in minutes. The
+# limits, with the two install limits of .ci/run, add up to 110 minutes, so
+# even several hangs end the run inside the 120 minutes that CI allows. Every
+# step runs even after a failure, and each prints its wall and CPU time. A
+# step runs in its own session, because the time-outs inside it start process
+# groups of their own, and whatever is left of the session is killed.
+CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal mutants-ci
+CI_LIMIT_lint-elab := 6
+CI_LIMIT_test-cov := 45
+CI_LIMIT_coverage-ci := 3
+CI_LIMIT_qemu-ci := 5
+CI_LIMIT_formal := 15
+CI_LIMIT_mutants-ci := 26
+
+# CPU time (user plus system) of the reaped children, in seconds. The times
+# builtin must run in the recipe's own shell, because a subshell starts from
+# zero, so it writes to a file.
+CI_TIMES = times >$(BUILD)/ci.times
+CI_CPU = awk 'NR == 2 { split($$0, part, /[ms]+/); printf "%.0f", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' $(BUILD)/ci.times
+
+ci:
+	@mkdir -p $(BUILD); status=0; $(CI_TIMES); total=$$($(CI_CPU)); \
+	for entry in $(foreach s,$(CI_STEPS),$(s)=$(CI_LIMIT_$(s))); do \
+	  step=$${entry%=*} limit=$${entry#*=} start=$$SECONDS; \
+	  $(CI_TIMES); cpu=$$($(CI_CPU)); \
+	  setsid timeout -k 10 $${limit}m $(MAKE) --no-print-directory $$step \
+	    MUTANT_BASELINE=$(COV_DIR)/results.txt & \
+	  session=$$!; wait $$session; code=$$?; \
+	  pkill -KILL -s $$session; \
+	  $(CI_TIMES); cpu="$$(($$($(CI_CPU)) - cpu)) s CPU"; \
+	  case $$code in \
+	    0) verdict=pass;; \
+	    124|137) verdict="FAIL, stopped at its $$limit minute limit" cpu="CPU not counted";; \
+	    *) verdict=FAIL;; \
+	  esac; \
+	  [ $$code -eq 0 ] || status=1; \
+	  echo "ci step $$step: $$verdict, $$((SECONDS - start)) s, $$cpu"; \
+	done; \
+	$(CI_TIMES); echo "ci steps: $$(($$($(CI_CPU)) - total)) s CPU"; \
+	exit $$status
