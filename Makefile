@@ -46,7 +46,7 @@ TOP_TESTS :=
 TEST_BINS :=
 COV_RUNS :=
 
-.PHONY: all ci lint elab lint-elab test bins coverage formal mutants mutants-ci model synth pnr qemu clean
+.PHONY: all ci lint elab lint-elab test bins coverage formal mutants mutants-ci formal-mutants model synth pnr qemu clean
 
 all: lint elab test
 
@@ -121,13 +121,17 @@ mutants-ci:
 # step runs even after a failure, and each prints its wall and CPU time. A
 # step runs in its own session, because the time-outs inside it start process
 # groups of their own, and whatever is left of the session is killed.
-CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal mutants-ci
-CI_LIMIT_lint-elab := 6
-CI_LIMIT_test-cov := 45
-CI_LIMIT_coverage-ci := 3
-CI_LIMIT_qemu-ci := 5
-CI_LIMIT_formal := 15
-CI_LIMIT_mutants-ci := 26
+CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal-mutants
+CI_LIMIT_lint-elab := 5
+CI_LIMIT_test-cov := 50
+CI_LIMIT_coverage-ci := 2
+CI_LIMIT_qemu-ci := 3
+CI_LIMIT_formal-mutants := 40
+
+# Formal and the mutants share one step, so that the mutant builds fill the
+# CPUs that the long single-threaded proofs leave idle
+formal-mutants:
+	@$(MAKE) --no-print-directory -k -j2 --output-sync=target formal mutants-ci
 
 # CPU time (user plus system) of the reaped children, in seconds. The times
 # builtin must run in the recipe's own shell, because a subshell starts from

@@ -914,28 +914,28 @@ time and its CPU time.
    * - ``lint-elab``
      - Verilator and slang lint and Yosys elaboration of the four builds, all
        side by side
-     - 6
+     - 5
    * - ``test-cov``
      - every unit and top-level test, once, on coverage builds
-     - 45
+     - 50
    * - ``coverage-ci``
      - the coverage report and its targets, from the data of ``test-cov``
-     - 3
+     - 2
    * - ``qemu-ci``
      - the QEMU cross-check cases
-     - 5
-   * - ``formal``
-     - the default tasks of every SymbiYosys job, side by side
-     - 15
-   * - ``mutants-ci``
-     - all 30 mutant rows against their ``kill`` tests
-     - 26
+     - 3
+   * - ``formal-mutants``
+     - the default tasks of every SymbiYosys job, and all 30 mutant rows
+       against their ``kill`` tests, the two side by side
+     - 40
 
 The limits add up to 110 minutes, so a run ends inside the 120 minutes that
 CI allows even when several steps hang. A step that reaches its limit fails,
-and whatever is left of its session is killed. The whole of ``make ci`` must
-need no more than about 200 CPU-minutes (user and system time), so that two
-CPUs finish it in time, and we aim for 100.
+and whatever is left of its session is killed. Formal and the mutants share
+a step because the longest proof (``xlink.both``, about 15 CPU-minutes) runs
+on one CPU, and the mutant builds use the others meanwhile. The whole of
+``make ci`` must need no more than about 200 CPU-minutes (user and system
+time), so that two CPUs finish it in time, and we aim for 100.
 
 Status
 ------
