@@ -33,7 +33,8 @@ the table only if its mutant does not build or its line is gone, and later draws
 ## Running
 
 `make mutants` runs every row against its `tests` in order, and `make mutants-ci` runs every row against its
-`kill` test only, which is what CI does. A row without a `kill` test runs all of its tests in CI as well.
+`kill` test only, which is what CI does, beside the formal proofs in its `formal-mutants` step. A row
+without a `kill` test runs all of its tests in CI as well.
 `MUTANT_FILTER` (a regular expression on the file column) picks rows, and `MUTANT_JOBS` sets how many rows
 run at once (`NPROC`, or all CPUs, by default). Results go to `mutants/results.tsv` in the build folder, one line a row
 with its verdict, the test that decided it, the row's time and the CPU time of that test's run, in seconds.
@@ -99,9 +100,10 @@ from a run of all rows on coverage builds, three rows at a time, on a shared 8-C
 | M33 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 0.5 |
 | M34 | `abt_ltag_map.v` | control | waived | - | - |
 
-A row's build is much longer than its kill run. Verilator takes about 50 s of CPU time on the top level, and
-ccache serves all but the few splits that hold the mutated line, so a top-level row costs one to two minutes
-of CPU time in all. The slice and walker rows build their small testbenches in a few seconds.
+A row's build is much longer than its kill run. Verilator takes about 40 s of CPU time on the instrumented
+top level, and ccache serves all but the few splits that hold the mutated line (M03 changes 2 of the 205 C++
+files), so a top-level row costs one to two minutes of CPU time in all. The unit rows build their small
+testbenches in a few seconds.
 
 ## Survivors
 
