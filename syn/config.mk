@@ -38,7 +38,9 @@ ABT_UTILIZATION_abt_xbar = 12
 ABT_UTILIZATION_abt_cmd_regs = 7
 ABT_UTILIZATION_abt_ltag_map = 12
 ABT_UTILIZATION_abt_shootdown = 4
+ifneq ($(ABT_UNIT),abt_slice)
 export CORE_UTILIZATION ?= $(or $(ABT_UTILIZATION_$(ABT_UNIT)),40)
+endif
 export PLACE_DENSITY ?= 0.55
 
 # The full miss table (115,000 cells) does not fit this machine's memory in
@@ -46,6 +48,21 @@ export PLACE_DENSITY ?= 0.55
 # eight walk contexts, which keeps its structure and halves each search.
 ifeq ($(ABT_UNIT),abt_miss_table)
 export VERILOG_DEFINES += -D ABT_NID=4 -D ABT_ID_W=2 -D ABT_NCTX=8 -D ABT_CTX_W=3
+endif
+
+# The full slice (51,700 cells and 16 macros) ran out of memory in detailed
+# routing here, so it is laid out with 8 superpage entries instead of 32.
+# That keeps all 16 macros, the way array and the superpage search, and
+# only takes two levels off the superpage match tree, so the slice's
+# timing is a little optimistic there. The macros are placed by hand in
+# four columns facing two logic channels (syn/slice_macros.tcl), because
+# the macro placer lined them along the die edge, where they crowded the
+# IO pins and the router failed to converge.
+ifeq ($(ABT_UNIT),abt_slice)
+export VERILOG_DEFINES += -D ABT_NSP=8
+export DIE_AREA = 0 0 150 150
+export CORE_AREA = 1.026 1.08 148.974 148.92
+export MACRO_PLACEMENT_TCL = $(ABT_ROOT)/syn/slice_macros.tcl
 endif
 
 ifeq ($(ABT_UNIT),abt_top)
