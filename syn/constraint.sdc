@@ -120,7 +120,10 @@ if {$design != "abt_top"} {
 # path crosses several units, each unit gets a share of the slack in
 # proportion to its own delay on that path. The lookup request splits were
 # then moved 30 ps toward the crossbar, which came out short in its first
-# layout while the core port had that much to spare.
+# layout while the core port had that much to spare. After its second
+# layout the grant split moved another 20 ps toward the crossbar, because
+# the core port had 44 ps to spare on the grant, and the payload that the
+# slice only registers got a split of its own (below).
 
 # Lookup request path. The core port decodes the request (block input at
 # 600 ps), the crossbar arbitrates per slice and selects the payload, and the
@@ -128,8 +131,33 @@ if {$design != "abt_top"} {
 # response also stalls the request through the miss table's restart cancel,
 # which sets the port's share.
 split_cycle abt_core_port {lk_valid lk_vpn* lk_ltag* lk_id*} abt_xbar {lk_valid* lk_vpn* lk_ltag* lk_id*} 1010
-split_cycle abt_xbar {lk_grant*} abt_core_port {lk_grant} 1610
-split_cycle abt_xbar {sl_lk_* sl_scr_grant*} abt_slice {lk_valid lk_core* lk_id* lk_vpn* lk_ltag* scr_grant} 1600
+split_cycle abt_xbar {lk_grant*} abt_core_port {lk_grant} 1630
+
+# Only the valid, the scrub grant and the set bits of the page number
+# (bits 3 to 9) reach the SRAM address in the slice. The rest of the payload
+# only loads the slice's cycle-1 registers, so it meets the slice late and
+# leaves the crossbar's select the time it needs.
+set xbar_address {}
+set xbar_payload {}
+set slice_address {}
+set slice_payload {}
+for {set bit 0} {$bit < 38} {incr bit} {
+  if {$bit >= 3 && $bit <= 9} {
+    lappend slice_address "lk_vpn\[$bit\]"
+  } else {
+    lappend slice_payload "lk_vpn\[$bit\]"
+  }
+  for {set slice 0} {$slice < 8} {incr slice} {
+    set port "sl_lk_vpn\[[expr {$slice * 38 + $bit}]\]"
+    if {$bit >= 3 && $bit <= 9} {
+      lappend xbar_address $port
+    } else {
+      lappend xbar_payload $port
+    }
+  }
+}
+split_cycle abt_xbar [concat sl_lk_valid* sl_scr_grant* $xbar_address] abt_slice [concat lk_valid scr_grant $slice_address] 1600
+split_cycle abt_xbar [concat sl_lk_core* sl_lk_id* sl_lk_ltag* $xbar_payload] abt_slice [concat lk_core* lk_id* lk_ltag* $slice_payload] 2050
 split_cycle abt_xbar {sl_mnt_grant*} abt_slice {mnt_grant} 800
 split_cycle abt_slice {mnt_req} abt_xbar {mnt_req*} 500
 split_cycle abt_scrubber {scr_req*} abt_xbar {scr_req*} 600
