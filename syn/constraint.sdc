@@ -136,7 +136,9 @@ split_cycle abt_xbar {lk_grant*} abt_core_port {lk_grant} 1630
 # Only the valid, the scrub grant and the set bits of the page number
 # (bits 3 to 9) reach the SRAM address in the slice. The rest of the payload
 # only loads the slice's cycle-1 registers, so it meets the slice late and
-# leaves the crossbar's select the time it needs.
+# leaves the crossbar's select the time it needs. The address group moved
+# 20 ps toward the crossbar, because the placed slice had more than 250 ps
+# to spare from these inputs to the macros.
 set xbar_address {}
 set xbar_payload {}
 set slice_address {}
@@ -156,7 +158,7 @@ for {set bit 0} {$bit < 38} {incr bit} {
     }
   }
 }
-split_cycle abt_xbar [concat sl_lk_valid* sl_scr_grant* $xbar_address] abt_slice [concat lk_valid scr_grant $slice_address] 1600
+split_cycle abt_xbar [concat sl_lk_valid* sl_scr_grant* $xbar_address] abt_slice [concat lk_valid scr_grant $slice_address] 1620
 split_cycle abt_xbar [concat sl_lk_core* sl_lk_id* sl_lk_ltag* $xbar_payload] abt_slice [concat lk_core* lk_id* lk_ltag* $slice_payload] 2050
 split_cycle abt_xbar {sl_mnt_grant*} abt_slice {mnt_grant} 800
 split_cycle abt_slice {mnt_req} abt_xbar {mnt_req*} 500
