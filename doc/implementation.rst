@@ -30,7 +30,7 @@ constraints meets its part of every path that crosses it.
    * - ``abt_slice``
      - one slice: 16 fakeram7_128x64 macros, superpage array, pipeline
      - 51,694
-     - full size
+     - reduced: 8 superpage entries (30,200 cells), macros placed by hand
    * - ``abt_miss_table``
      - miss table and walk scheduler
      - 114,890
@@ -85,14 +85,43 @@ the core port are instantiated eight times in the block, and the glue logic
 of ``abt_top`` (the result routing from the slices to the core ports and a
 few ORs) belongs to no unit, so it is timed only by ``make synth``.
 
-The miss table is the one unit that does not fit. At 115,000 cells it needs
+Two units do not fit at full size. At 115,000 cells the miss table needs
 far more memory than the machine has (a 60,000-cell layout takes about
 18 GB), so ``syn/config.mk`` lays it out with ``ABT_NID`` at 4 and
 ``ABT_NCTX`` at 8, set as defines through ``VERILOG_DEFINES``. That keeps every
 structure of the table and halves its entry and context searches, so its
-timing is somewhat optimistic against the full size. Units with many ports
-for their logic get a die sized by the pin count rather than by the logic,
-so that the router can reach every pin.
+timing is somewhat optimistic against the full size.
+
+The full slice (51,694 cells) was killed at 24 GB in the first pass of
+detailed routing, with 23,132 violations left. Its router memory grows with
+the wire it has routed, so we lay it out with ``ABT_NSP`` at 8 instead of 32.
+The superpage array is the one part of the slice that scales with a count
+and holds no macro, and it makes up most of the difference (about 890 cells
+an entry). All 16 macros, the way array and the lookup pipeline stay as
+they are. The superpage match loses two levels of its OR tree, so the
+slice's timing is a little optimistic on that path, while the paths to and
+from the macros, which decide the lookup, are unchanged.
+
+The macros are placed by hand (``syn/slice_macros.tcl``) on a 150 um square
+die. The macro placer had put them along the die edge, where they blocked
+the IO pins, and the router did not converge next to them. A fakeram7_128x64
+has all its pins on one short side, so the macros now stand in four columns
+of four, turned so that two columns face each other across each of two logic
+channels. Ways 0 to 3 share the left channel and ways 4 to 7 the right one.
+The columns leave 8 um to the die edge and 8 um between the two inner
+columns, and the rows leave 28 um at the top and the bottom for IO pins and
+the lookup logic.
+
+Units with many ports for their logic get a die sized by the pin count
+rather than by the logic, so that the router can reach every pin.
+
+The IO placer puts a unit's pins where its own logic pulls them, which need
+not be where the neighbouring unit sits in ``abt_top``. In the walker's
+first layout the active mask from the tag map came in on one edge and the
+split report left from the far edge, about 120 um of wire on a path that
+has 490 ps in the walker. ``syn/walker_pins.tcl`` therefore puts the active
+mask, the restart marks, the slices' fill ready and the split report on one
+edge, facing the tag map and the engine.
 
 Budgets
 -------
@@ -110,8 +139,26 @@ together as in ``abt_top``, before placement. Where a path crosses several
 units, each unit gets a share of that path's slack in proportion to its own
 delay on it. For example, the lookup path starts at the core request (600 ps
 after the clock), leaves the core port for the crossbar at 1,010 ps and
-reaches the slice at 1,600 ps, which leaves the slice 850 ps to the SRAM
+reaches the slice at 1,620 ps, which leaves the slice 830 ps to the SRAM
 address. Each split in ``syn/constraint.sdc`` carries its reason.
+
+Layouts then moved a few splits between the two units on a net, where one
+side came out short and the other had time to spare. The two shares still
+add up to the cycle. The crossbar missed setup on the lookup payload and the
+grant by up to 11 ps after global routing, so three moves were made:
+
+- The grant reaches the core port at 1,630 ps instead of 1,610 ps. The core
+  port had 44 ps to spare from the grant to its request ready.
+- Only the valid, the scrub grant and the set bits of the page number
+  (bits 3 to 9) reach the slice's SRAM address. They meet the slice at
+  1,620 ps instead of 1,600 ps, because the placed slice had more than
+  250 ps to spare from them to its macros.
+- The rest of the lookup payload only loads the slice's cycle-1 registers
+  and meets the slice at 2,050 ps.
+
+Timed again with these splits, the crossbar's global-route database has
+14 ps of setup slack left, where it had -9 ps before. No crossbar layout
+has yet been run with them.
 
 Unit ports are timed against the clock as it reaches the unit's own flops
 (the first register's clock pin), because the block's clock tree gives every
@@ -203,11 +250,13 @@ The SVA checkers are left out because they bind to RTL signals.
 Results
 -------
 
-Figures of ``make pnr-<unit>`` with the current flow configuration and
-constraints, as ``syn/pnr_check.py`` prints them. Slack is the worst over
-all paths at the slow (WC) and fast (BC) corners after detailed routing and
-extraction, cells exclude fillers and taps, and time and memory are the
-whole flow's on an 8-core machine shared with other jobs.
+Sign-off figures are those of ``make pnr-<unit>`` as ``syn/pnr_check.py``
+prints them. Slack is the worst over all paths at the slow (WC) and fast
+(BC) corners after detailed routing and extraction, cells exclude fillers
+and taps, and time and memory are the whole flow's on an 8-core machine
+shared with other jobs. Three small units have passed, each with an earlier
+tree and an earlier constraint set. The current splits have not been
+through a complete layout of them yet.
 
 .. list-table::
    :header-rows: 1
@@ -235,5 +284,58 @@ whole flow's on an 8-core machine shared with other jobs.
      - 0.26
      - 2.6
      - yes
+   * - ``abt_core_port``
+     - 4,507
+     - 1.2
+     - 94.8
+     - 38.0
+     - 12.6
+     - 0
+     - 0
+     - 0.71
+     - 4.6
+     - yes
+   * - ``abt_scrubber``
+     - 863
+     - 51.5
+     - 78.1
+     - 40.0
+     - 18.9
+     - 0
+     - 0
+     - 0.13
+     - 1.7
+     - yes
 
-The other units have not yet been laid out with this configuration.
+The larger units have only reached global routing with the current
+configuration. Their worst setup slack at the slow corner, from the flow's
+own reports with estimated parasitics, is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - Unit
+     - After clock tree
+     - After global route
+     - Worst path
+   * - ``abt_slice`` (8 superpage entries)
+     - 161.7
+     - 132.7
+     - none failing
+   * - ``abt_miss_table`` (reduced)
+     - 35.5
+     - 27.9
+     - none failing
+   * - ``abt_walker``
+     - -20.7
+     - -24.5
+     - active mask to split report, before the pin placement fix
+   * - ``abt_xbar``
+     - -2.5
+     - -8.9
+     - lookup payload to the slices, before the payload split
+
+The walker and crossbar rows are from layouts made before the pin and split
+changes above. No unit has yet passed with the current flow configuration
+and constraints.
