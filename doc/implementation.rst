@@ -327,15 +327,30 @@ own reports with estimated parasitics, is:
      - 35.5
      - 27.9
      - none failing
-   * - ``abt_walker``
+   * - ``abt_walker``, pins placed by the IO placer
      - -20.7
      - -24.5
-     - active mask to split report, before the pin placement fix
-   * - ``abt_xbar``
+     - active mask to split report
+   * - ``abt_walker``, retirement pins together
+     - 3.1
+     - 0.4
+     - none failing
+   * - ``abt_xbar``, one split for the whole payload
      - -2.5
      - -8.9
-     - lookup payload to the slices, before the payload split
+     - lookup payload to the slices
+   * - ``abt_core_port``
+     - -12.7
+     - -13.6
+     - walk response valid to lookup valid (180 ps in the unit)
 
-The walker and crossbar rows are from layouts made before the pin and split
-changes above. No unit has yet passed with the current flow configuration
-and constraints.
+The first walker row and the crossbar row are from layouts made before the
+pin and split changes above. No unit has yet passed with the current flow
+configuration and constraints.
+
+The slice's first detailed routing pass was stopped by the machine running
+out of memory at 8.1 GB, about a fifth of the way through, while other jobs
+held most of the memory. The detailed router's memory grows with the wire it
+has routed (roughly 30 MB a millimetre of global route), so the slice
+(365 mm) and the reduced miss table (486 mm) each need 11 to 15 GB, and
+they can only be routed one at a time on a quiet machine.
