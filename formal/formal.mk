@@ -17,18 +17,21 @@ FORMAL_TASKS := $(foreach job,$(FORMAL_JOBS),$(addprefix $(basename $(notdir $(j
       for (i = 1; i <= n; i++) { all[++count] = names[i]; if (part[2] ~ /(^|[ \t])default([ \t]|$$)/) marked[++chosen] = names[i] } } \
     END { if (chosen) for (i = 1; i <= chosen; i++) print marked[i]; else for (i = 1; i <= count; i++) print all[i] }' $(job))))
 
+# Tasks outside the default group, run by hand as make formal-<job>.<task>
+FORMAL_EXTRA := nostale.walks2 nostale.bmc2 nostale.cover2
+
 # The longest task starts first, so that it does not run alone at the end
 FORMAL_FIRST := xlink.both
 FORMAL_ORDER := $(filter $(FORMAL_FIRST),$(FORMAL_TASKS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
-.PHONY: formal $(FORMAL_TASKS:%=formal-%)
+.PHONY: formal $(FORMAL_TASKS:%=formal-%) $(FORMAL_EXTRA:%=formal-%)
 
 formal:
 	@[ -n "$(FORMAL_TASKS)" ] || { echo "formal: no proof found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(FORMAL_ORDER:%=formal-%)
 
-$(FORMAL_TASKS:%=formal-%): formal-%:
+$(FORMAL_TASKS:%=formal-%) $(FORMAL_EXTRA:%=formal-%): formal-%:
 	@mkdir -p $(BUILD)/formal; job=$(basename $*); log=$(BUILD)/formal/$*.log; start=$$SECONDS; \
 	timeout -k 30 $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$* \
 	  $(filter %/$(basename $*).sby,$(FORMAL_JOBS)) $(patsubst .%,%,$(suffix $*)) > $$log 2>&1; \
