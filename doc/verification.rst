@@ -581,10 +581,11 @@ SymbiYosys proves at small sizes what simulation reaches least easily. Each
 property is written for Yosys as an immediate assertion or a
 single-expression clocked assertion, and again as concurrent SVA in the
 checker bound into the unit, so it also runs in every top-level test.
-``make formal`` runs the default tasks of every job in ``formal/``, one after
-another, and fails on any result other than PASS unless the README lists the
-job as a failing proof. The other tasks are run by hand with
-``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
+``make formal`` runs the default tasks of every job in ``formal/`` side by
+side, and fails on any result other than PASS unless the README lists the
+job as a failing proof. The two-core no-stale tasks run by hand as
+``make formal-nostale.walks2`` (and ``bmc2``, ``cover2``), and the other
+tasks with ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
 shared, loaded machine, where the default tasks took 355 s of CPU and six
 minutes in all before the ``nostale`` job. Its three default tasks took
 105 s of CPU more, and three minutes on a machine with a load of 20 on eight
@@ -1000,32 +1001,66 @@ time and its CPU time.
      - Limit (min)
    * - install
      - ``apt-get update`` and ``apt-get install`` in ``.ci/run``
-     - 4 and 6
+     - 10 and 15
    * - ``lint-elab``
      - Verilator and slang lint and Yosys elaboration of the four builds, all
        side by side
-     - 5
+     - 15
    * - ``test-cov``
      - every unit and top-level test, once, on coverage builds
-     - 50
+     - 60
    * - ``coverage-ci``
      - the coverage report and its targets, from the data of ``test-cov``
-     - 2
+     - 5
    * - ``qemu-ci``
      - the QEMU cross-check cases
-     - 3
+     - 10
    * - ``formal-mutants``
      - the default tasks of every SymbiYosys job, and all 30 mutant rows
        against their ``kill`` tests, the two side by side
-     - 40
+     - 60
 
-The limits add up to 110 minutes, so a run ends inside the 120 minutes that
-CI allows even when several steps hang. A step that reaches its limit fails,
-and whatever is left of its session is killed. Formal and the mutants share
-a step because the longest proof (``xlink.both``, about 15 CPU-minutes) runs
-on one CPU, and the mutant builds use the others meanwhile. The whole of
-``make ci`` must need no more than about 200 CPU-minutes (user and system
-time), so that two CPUs finish it in time, and we aim for 100.
+Each limit is about twice the step's time on two CPUs, and well under the
+120 minutes that CI allows, so a slow CI machine does not fail a step while
+a hung step still fails on its own and leaves the run inside the limit. A
+step that reaches its limit fails, and whatever is left of its session is
+killed. Formal and the mutants share a step because the longest proof
+(``xlink.both``, 8 to 15 CPU-minutes) runs on one CPU, and the mutant
+builds use the others meanwhile.
+
+A whole ``bash .ci/run`` in a clean clone with an empty ``HOME`` on an
+8-CPU machine took these times (the install step found every package in
+place):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20
+
+   * - Step
+     - Wall (s)
+     - CPU (s)
+   * - ``lint-elab``
+     - 110
+     - 292
+   * - ``test-cov``
+     - 972
+     - 6,298
+   * - ``coverage-ci``
+     - 4
+     - 4
+   * - ``qemu-ci``
+     - 39
+     - 40
+   * - ``formal-mutants``
+     - 872
+     - 3,862
+   * - whole run
+     - 2,001
+     - 10,496
+
+The run needs about 175 CPU-minutes, so two CPUs would take at least
+88 minutes. That is inside the 120-minute limit but over the half-hour aim,
+and a run on two CPUs has not been measured on a quiet machine.
 
 Status
 ------
