@@ -37,72 +37,92 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | The test command: lint, elab, test, the QEMU cross-check, formal, coverage and the CI share of the mutants |
+| `make ci` | The test command: lint and elab of the four builds side by side, one pass of every unit and top-level test on coverage builds (each test's verdict and coverage come from the same run), the coverage report with its targets, the QEMU cross-check, the default formal tasks and all 30 mutant rows |
 | `make lint` | Verilator -Wall and slang on the four shipped builds |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Unit and top-level tests with assertions on |
+| `make test` | Unit and top-level tests with assertions on, without coverage (same verdicts as the CI pass) |
 | `make qemu` | QEMU cross-check of the reference model's translations |
 | `make model` | Murphi models of the shootdown handshake (rumur, outside CI) |
 | `make formal` | SymbiYosys proofs, the default tasks of every job |
-| `make coverage` | Line, branch and cover-point coverage of every test |
-| `make mutants` | All 30 mutant rows, each on its own copy of the tree |
-| `make synth` | OpenROAD flow synthesis for ASAP7 and a timing report at 400 MHz |
-| `make pnr` | Place and route unit by unit with the OpenROAD flow (outside CI), each unit from `syn/config.mk` and `syn/constraint.sdc`, checked by `syn/pnr_check.py` |
+| `make coverage` | The coverage pass and report of `make ci`, on its own |
+| `make mutants` | All 30 mutant rows, each on its own copy of the tree against every test listed for it (`make mutants-ci` runs each row against the test that kills it fastest, as CI does) |
+| `make synth` | OpenROAD flow synthesis of the whole block for ASAP7 and a timing report at 400 MHz |
+| `make pnr` | Place and route unit by unit with the OpenROAD flow (outside CI), each unit from `syn/config.mk` and `syn/constraint.sdc`, checked by `syn/pnr_check.py` (`make pnr-<unit>` for one unit, `make pnr-check` for the table) |
 | `make gate-reset` | Reset from X in Icarus on the `make synth` netlist, failing on any unknown control output |
 | `make gate-test` | One top-level test (`tb-smoke` by default) in Verilator on the `make synth` netlist |
 
-CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
+CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Each step of `make ci` runs under its own time limit and prints its wall and CPU time. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
 
-The register header for software is `sw/include/abt_regs.h`. The specification is in `doc/`.
+The register header for software is `sw/include/abt_regs.h`. The specification is in `doc/`, and the Aberlour-TLB implementation document (`doc/implementation.rst`) describes the unit layouts, their port budgets and the gate-level checks.
 
 ## Measured results
 
-Figures from the top-level testbench against the memory model with 150-cycle latency, default build, with all eight cores issuing lookups. Each names the make target that measured it.
+Top-level figures come from the default build against the memory model with 150-cycle latency, with all eight cores issuing lookups unless the row says otherwise. Limits are those of the Aberlour-TLB interface specification. Every figure below was measured on this tree by the make target in its row, in one CI run (`bash .ci/run`), unless the row names a target outside CI.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Hit latency, every hit (1,915 measured under walk and shootdown load) | exactly 3 cycles | 3 cycles | `make tb-hit_latency` |
+| Hit latency, every hit under walk and shootdown load | exactly 3 cycles | 3 cycles (1,915 hits) | `make tb-hit_latency` |
 | Warm nested miss, accept to response | 166 cycles | 162 cycles | `make tb-warm_nested_miss` |
 | Reads of a cold two-stage walk | 24 | 24 | `make tb-cold_nested_reads` |
 | Local fence acknowledge, worst, full load | 40 cycles | 10 cycles | `make tb-shootdown_bound_full_load` |
 | Global command local completion, worst, full load | 40 cycles | 12 cycles | `make tb-shootdown_bound_full_load` |
 | Remote command acknowledge, worst, full load | 40 cycles | 9 cycles | `make tb-shootdown_bound_full_load` |
-| Flush-all acknowledge, worst | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
-| Walk contexts busy at once, reads in flight | 16 | 16 | `make tb-shootdown_bound_full_load` |
-| Scrubber sweep with no lookup load, start to done | about 128 cycles | 130 cycles; a lookup waiting on a retired tag is accepted 128 to 138 cycles after the fence | `make tb-scrub_sweep_idle` |
-| Urgent scrubber sweep, all eight cores issuing lookups, start to done | about 256 cycles | 258 cycles; the waiting lookup is accepted 264 to 266 cycles after the fence | `make tb-scrub_sweep_urgent` |
-| Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles (interface specification) | 355 cycles, 397 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
-| Local tag wait in the tag-map unit bench, under churn | 2 sweeps plus 84 cycles (216 in that bench) | 137 cycles | `make test-ltag_map` |
-| No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes) | unbounded | proved, abc pdr, 26 s CPU | `make formal` |
-| No-stale proof, no covered translation reaches a core after completion (hit or walk answer) | unbounded where it closes | bounded, depth 24 from reset, abc bmc3, 53 s CPU | `make formal` |
-| Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived | `make mutants` |
-| Mutants of the slice, superpage and walker rows, killed | all | 6 of 6 | `make mutants-ci` |
-| RTL line coverage, all tests | 90% | 100.0% (1,747 of 1,747) | `make coverage` |
-| RTL branch coverage, all tests | 90% | 99.7% (792 of 794) | `make coverage` |
+| Flush-all acknowledge, worst, full load | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
+| Acknowledge of commands accepted with all sixteen walks in flight, worst | 40 cycles | 12 cycles over 425 commands | `make tb-shootdown_bound_full_load` |
+| Reads in flight at the peak of that load | 16 | 16 | `make tb-shootdown_bound_full_load` |
+| Walk start to answer or restart, worst over all tests | 24 x (L + 32) cycles, L the measured memory latency | 4,441 cycles, against 5,448 with L = 195 | `make tb-random_nested` |
+| Scrubber sweep with no lookup load, start to done | 130 cycles | 130 cycles | `make tb-scrub_sweep_idle` |
+| Urgent scrubber sweep, every slice taking a lookup each cycle | 258 cycles | 258 cycles | `make tb-scrub_sweep_urgent` |
+| Wait of a lookup for a freed tag, presented to accepted | | 128 to 138 cycles idle, 264 to 266 urgent | `make tb-scrub_sweep_idle`, `make tb-scrub_sweep_urgent` |
+| Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 397 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
+| Local tag wait in the tag-map unit bench, under churn | 216 cycles in that bench | 137 cycles | `make test-ltag_map` |
+| Unit and top-level tests, four builds | all pass | 87 of 87 | `make ci` (`test-cov` step) |
+| QEMU cases that agree with the reference model | 5 of 5 | 5 of 5 | `make qemu` |
+| RTL line coverage, all tests | 90% | 100.0% (1,790 of 1,790) | `make coverage` |
+| RTL branch coverage, all tests | 90% | 99.8% (812 of 814) | `make coverage` |
 | Test plan cover points hit | all | 154 of 154, one excluded as unreachable | `make coverage` |
+| SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 507 s) | `make formal` |
+| No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
+| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 24 from reset, abc bmc3 | `make formal` |
+| No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI) | `make formal-nostale.bmc2` |
+| Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 2,001 s (33 minutes), 10,496 s CPU | `bash .ci/run` |
+| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not measured on a quiet machine; about 88 minutes or more from the CPU time above | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth`. The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net, which the flow buffers at placement. A run takes 35 to 60 minutes on a shared machine, three quarters of it in ABC.
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The run took 1 hour 38 minutes on a shared machine, 79% of it in ABC, with a peak of 3.5 GB. It ran on the tree before the engine's start-cycle compare (see Known issues).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cells, standard cells and macros | | 739,093 | `make synth` |
-| Flops | | 98,952 | `make synth` |
+| Cells, standard cells and macros | | 735,855 | `make synth` |
+| Flops | | 99,208 | `make synth` |
 | fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
-| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +109 ps, walker step to the VS-cache insertion register | `make synth` |
+| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +37.6 ps, engine state through the retire mask to the VS-cache clear | `make synth` |
 | Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data | `make synth` |
+| Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (6.4 minutes, 7.4 GB) | `make gate-reset` |
+| `tb-smoke` in Verilator on the netlist | pass | not passed (see Known issues) | `make gate-test` |
 
-Most cells sit in flop arrays that the plan keeps out of SRAM. The eight 32-entry superpage arrays take 31% of them, the valid and PLRU bits of the slices 18% and the miss table 14%, while the 8,192 way entries themselves are in the 128 macros.
+Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
+
+The unit layouts (`make pnr`) have not passed yet. The Aberlour-TLB implementation document gives each unit's figures so far, and Known issues gives where each stands.
 
 ## Known issues
 
+None of the items below is a known data corruption or hang of the block.
+
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | CI time | A whole `bash .ci/run` took 58 minutes on an 8-CPU machine before this round added the `nostale` formal job and two sweep tests, and has not been measured since. About 40 of those minutes are in `make coverage`, which rebuilds the four top-level builds with coverage and runs every test again, so CI runs longer than the half-hour aim and would pass the 120-minute limit on a 2-CPU machine. A scheme that takes each test's verdict and coverage from one instrumented run is being built. |
-| open item | `synth` | The synthesis figures are from the tree before this round's scrubber and tag-map changes, and `make synth` has not been run since. They are also from before placement. The walker step path (context select, G-cache lookup, insertion and read-queue enables) keeps only +109 ps, which wires will take from. Hold fails by at most 30.6 ps at direct flop-to-flop and flop-to-macro endpoints, all short only by the 50 ps clock uncertainty (with none, every path meets hold), and the flow pads them after clock tree synthesis. |
-| open item | mutants in CI | CI runs the six rows of the units with their own testbench (slice, superpage, walker). The other 24 rows each need a top-level build and take about half an hour together, so they run in `make mutants` outside CI. |
-| open item | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
-| open item | formal | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
-| not built | `make pnr`, `make gate-reset`, `make gate-test` | The unit layouts, the gate-level test and the reset-from-X check are set up but none has passed yet. The units are laid out one by one (`abt_slice`, `abt_miss_table` at a reduced ID and context count set in the flow config, `abt_walker`, `abt_cmd_regs`, `abt_shootdown`, `abt_ltag_map`, both walk caches, `abt_xlink`, `abt_core_port`, `abt_pte_port`, `abt_xbar`, `abt_scrubber`), because the block is far past what one layout can route here. A first layout of `abt_slice` at full size (51,694 cells after synthesis, 16 macros), with a first port budget that did not yet take port delays against the clock at the unit's own flops, showed -18.5 ps worst setup slack after global routing and input hold violations. The gate-level targets need the `make synth` netlist of the current tree, which has not been built. |
-| open item | no-stale proof depth | The `nostale` job proves the walk property unbounded. The full property (no response at a core port with covered data from the cycle after the command's completion) is checked only to depth 24 from reset. The shortest stale cases found by planted faults lie at step 17 (a tag never retired) and step 21 (a probe that never clears), so depth 24 covers a command's scope, probe and drain, the three-cycle lookup and the fill with three cycles to spare. A retired tag that is swept and allocated again lies deeper and is left to the concurrent twin `abt_nostale_sva`, which runs in every top-level test. The unbounded attempts at the full property did not close (verification plan, formal table). |
-| open item | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which can add a sweep. The top-level tests never come near the bound (worst 355 cycles). |
-| open item | `$past` in generate loops | Verilator 5.052 gave wrong values for `$past()` of a net declared inside a generate loop for every index but 0. The scrubber checker uses registers instead. Other checkers that use `$past()` inside generate loops may be affected and have not been reviewed for it. |
+| open item | `make pnr` | No unit has passed its layout with the current flow configuration and constraints, and `make pnr-check` fails. The layouts of the larger units need 11 to 15 GB each in detailed routing, so they run one at a time and take hours, and none of them reached sign-off in the time available. Figures so far (worst setup slack at the slow corner after global routing, before detailed routing): `abt_slice` +132.7 ps, laid out with 8 superpage entries instead of 32 because the full-size slice was stopped by the machine's memory at 24 GB in detailed routing; `abt_miss_table` +27.9 ps at four IDs per core and eight walk contexts, because the full table (115,000 cells) does not fit the memory of one layout; `abt_walker` +0.4 ps with its retirement pins placed together (-24.5 ps without); `abt_xbar` -8.9 ps and `abt_core_port` -13.6 ps after two attempts each, on the walk response valid to lookup valid path of the core port and the lookup payload of the crossbar. The crossbar's split has since moved, and re-timing its global-route result with the new split gives +13.7 ps, which only a new layout can confirm. The retirement chain (tag map, engine, walker) has no slack left to share, and the engine's `split_valid` to `rt_valid` path re-times at -2.9 ps. `abt_xlink` and `abt_scrubber` passed on an earlier tree and constraint set. The other units have not reached routing. |
+| open item | `make gate-test` | The gate-level test has not passed. Verilator 5.052 was stopped after 38 minutes (7.0 GB) on the 735,855-cell netlist before it had written any C++, because its module inlining slows down far faster than the cell count grows (a slice module takes a minute, the miss table module did not finish in eleven). `tb-smoke` did pass on a netlist with the synthesized core port and link units and RTL for the rest. Separately compiled blocks per unit (Verilator's hierarchical mode) have not been tried. |
+| open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` has not been run on the tree with it. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
+| open item | CI time | A whole `bash .ci/run` takes 33 minutes on 8 CPUs (verification plan, CI steps), a little over the half-hour aim, and needs about 175 CPU-minutes, so two CPUs would take at least 88 minutes. The coverage pass of every test takes 105 of those CPU-minutes and the formal proofs with the mutant rows 64. A run pinned to two CPUs was made only while the machine ran several other jobs, where its steps reached their limits, so the two-CPU figure has not been measured. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
+| verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
+| verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked only to depth 24 from reset. Planted faults show at step 17 (a tag never retired), step 21 (a probe that never clears) and step 27 (a sweep that never clears), so the default depth misses the last, which the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch in simulation. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. |
+| verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
+| verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
+| verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
+| verification limit | engine start cycle | `tb-resolve_during_retire` sweeps lookups over 0 to 7 cycles around a fence and relies on the model's legality check. No test places a hit in exactly the engine's start cycle with an explicit check that it answers before the acknowledge. Random tests do not reset the remote cluster. |
+| testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
+| testbench | Verilator 5.052 | `$past()`, `$stable()` and `$rose()` of a net declared inside a generate loop give wrong values for every index but 0, and a property of the form `a ##1 b \|-> x \|\| y` is never checked. Every checker was read for both, and four assertions now compare against registered copies (among them `abt_xbar_sva` `a_scr_urgent`, which had never been checked). A local variable set after `fork ... join_none` is not seen by the forked loops, so the testbench uses static members there. |
+| design | over-invalidation of free tags | A FREE tag has zeroed fields, so a host-stage command without an ASID, or with ASID 0, also covers it. The candidate's early cover can then retire a tag handed out to an unrelated context in the cycle before the start. That costs a refill, never correctness. |
+| design | gate-level payloads after reset | Fifteen payload outputs (core response fields other than the valid, `m_axi_arid`, `m_axi_araddr`, link data and acknowledge tag) are X after reset until their first transfer, because their valid qualifies them (`make gate-reset`). |
