@@ -137,12 +137,7 @@ module abt_shootdown #(
 
   wire [`ABT_STAGE_W-1:0] pick_stage;
   wire pick_addr_en;
-  wire pick_asid_en;
-  wire pick_vmid_en;
-  wire [`ABT_ASID_W-1:0] pick_asid;
-  wire [`ABT_VMID_W-1:0] pick_vmid;
   wire pick_all;
-  wire pick_host;
   wire pick_vs;
   wire pick_g;
   wire pick_long;
@@ -199,51 +194,51 @@ module abt_shootdown #(
   // Covered tags of the picked command
   assign pick_stage = pick_cmd_reg[`ABT_CMD_STAGE_R];
   assign pick_addr_en = pick_cmd_reg[`ABT_CMD_ADDR_EN];
-  assign pick_asid_en = pick_cmd_reg[`ABT_CMD_ASID_EN];
-  assign pick_vmid_en = pick_cmd_reg[`ABT_CMD_VMID_EN];
-  assign pick_asid = pick_cmd_reg[`ABT_CMD_ASID_R];
-  assign pick_vmid = pick_cmd_reg[`ABT_CMD_VMID_R];
   assign pick_all = pick_stage == `ABT_STAGE_ALL;
-  assign pick_host = pick_stage == `ABT_STAGE_HOST;
   assign pick_vs = pick_stage == `ABT_STAGE_VS;
   assign pick_g = pick_stage == `ABT_STAGE_G;
   assign pick_long = pick_cmd_reg[`ABT_CMD_PAGES_R] > PROBE_PAGES_MAX;
 
+  // Covered tags: the candidate's from the entries of the cycle before the
+  // start, and a second compare in the start cycle that adds every matching
+  // ACTIVE tag, so a tag handed out in that cycle is not missed. The second
+  // compare feeds only cur_cover_reg, never the start decision.
+  function tag_covered;
+    // only the stage and context fields of the command are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [`ABT_CMD_W-1:0] cmd;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input virt;
+    input [`ABT_ASID_W-1:0] asid;
+    input [`ABT_VMID_W-1:0] vmid;
+    reg [`ABT_STAGE_W-1:0] stage;
+    reg virt_match;
+    reg asid_match;
+    reg vmid_match;
+    begin
+      stage = cmd[`ABT_CMD_STAGE_R];
+      virt_match = (stage == `ABT_STAGE_HOST) ? ~virt : virt;
+      asid_match = ~cmd[`ABT_CMD_ASID_EN] | (stage == `ABT_STAGE_G) | (asid == cmd[`ABT_CMD_ASID_R]);
+      vmid_match = ~cmd[`ABT_CMD_VMID_EN] | (stage == `ABT_STAGE_HOST)
+          | (vmid == cmd[`ABT_CMD_VMID_R]);
+      tag_covered = (stage == `ABT_STAGE_ALL) | (virt_match & asid_match & vmid_match);
+    end
+  endfunction
+
   generate
     for (t = 0; t < NTAG; t = t + 1) begin : g_cover
-      wire virt_match;
-      wire asid_match;
-      wire vmid_match;
-
-      assign virt_match = pick_host ? ~ent_virt[t] : ent_virt[t];
-      assign asid_match = ~pick_asid_en | pick_g
-          | (ent_asid[t*`ABT_ASID_W+:`ABT_ASID_W] == pick_asid);
-      assign vmid_match = ~pick_vmid_en | pick_host
-          | (ent_vmid[t*`ABT_VMID_W+:`ABT_VMID_W] == pick_vmid);
-      assign pick_cover[t] = pick_all | (virt_match & asid_match & vmid_match);
-    end
-  endgenerate
-
-  // The candidate's cover comes from the map entries of the cycle before the
-  // start and misses a tag handed out in that cycle, so the start cycle
-  // compares again and adds every matching ACTIVE tag. This compare feeds
-  // only cur_cover_reg, never the start decision.
-  generate
-    for (t = 0; t < NTAG; t = t + 1) begin : g_start_cover
-      wire virt_match;
-      wire asid_match;
-      wire vmid_match;
-
-      assign virt_match = (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_HOST) ? ~ent_virt[t] :
-          ent_virt[t];
-      assign asid_match = ~cand_cmd_reg[`ABT_CMD_ASID_EN]
-          | (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_G)
-          | (ent_asid[t*`ABT_ASID_W+:`ABT_ASID_W] == cand_cmd_reg[`ABT_CMD_ASID_R]);
-      assign vmid_match = ~cand_cmd_reg[`ABT_CMD_VMID_EN]
-          | (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_HOST)
-          | (ent_vmid[t*`ABT_VMID_W+:`ABT_VMID_W] == cand_cmd_reg[`ABT_CMD_VMID_R]);
-      assign start_cover[t] = (cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL)
-          | (virt_match & asid_match & vmid_match);
+      assign pick_cover[t] = tag_covered(
+          pick_cmd_reg,
+          ent_virt[t],
+          ent_asid[t*`ABT_ASID_W+:`ABT_ASID_W],
+          ent_vmid[t*`ABT_VMID_W+:`ABT_VMID_W]
+      );
+      assign start_cover[t] = tag_covered(
+          cand_cmd_reg,
+          ent_virt[t],
+          ent_asid[t*`ABT_ASID_W+:`ABT_ASID_W],
+          ent_vmid[t*`ABT_VMID_W+:`ABT_VMID_W]
+      );
     end
   endgenerate
 
