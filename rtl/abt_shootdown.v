@@ -121,7 +121,6 @@ module abt_shootdown #(
   reg [CMD_W-1:0] cur_cmd_reg;
   reg [NTAG-1:0] cur_cover_reg;
   reg cur_retire_reg;
-  reg cur_split_check_reg;
   reg [NSLICE-1:0] prb_pend_reg;
   reg [NSLICE-1:0] prb_seen_reg;
   reg [1:0] drain_reg;
@@ -143,6 +142,9 @@ module abt_shootdown #(
   wire pick_long;
   wire [NTAG-1:0] pick_cover;
   wire [NTAG-1:0] start_cover;
+  wire [NTAG-1:0] start_scope;
+  wire [NTAG-1:0] split_seen;
+  wire start_split;
 
   wire [NSRC-1:0] src_valid;
   wire can_start;
@@ -152,9 +154,6 @@ module abt_shootdown #(
   wire [NRR-1:0] rr_mask_next;
 
   wire scope;
-  wire [NTAG-1:0] split_now;
-  wire split_hit;
-  wire retire_now;
   wire all_probed;
   wire done;
   wire [`ABT_STAGE_W-1:0] cur_stage;
@@ -202,7 +201,7 @@ module abt_shootdown #(
   // Covered tags: the candidate's from the entries of the cycle before the
   // start, and a second compare in the start cycle that adds every matching
   // ACTIVE tag, so a tag handed out in that cycle is not missed. The second
-  // compare feeds only cur_cover_reg, never the start decision.
+  // compare feeds only the registered scope, never the start decision.
   function tag_covered;
     // only the stage and context fields of the command are compared
     /* verilator lint_off UNUSEDSIGNAL */
@@ -308,25 +307,15 @@ module abt_shootdown #(
     end
   end
 
-  // Scope step. A split reported by a walk in this very cycle counts too.
+  // Scope step
   assign scope = rst_n & (state_reg == ST_SCOPE);
   assign cur_stage = cur_cmd_reg[`ABT_CMD_STAGE_R];
   assign cur_pages = cur_cmd_reg[`ABT_CMD_PAGES_R];
   assign cur_flush = cur_stage == `ABT_STAGE_ALL;
 
-  generate
-    for (t = 0; t < NTAG; t = t + 1) begin : g_split
-      assign split_now[t] = ent_split[t] | (split_valid && split_ltag == t);
-    end
-  endgenerate
-
-  assign split_hit = |(cur_cover_reg & split_now);
-  assign retire_now = cur_retire_reg | (cur_split_check_reg & split_hit);
-
   // rt_mask shows the covered tags for the whole scope cycle, even when
-  // nothing retires, so the map can hold back acks of those tags without
-  // waiting for the late split decision.
-  assign rt_valid = scope & retire_now;
+  // nothing retires, so the map holds back acks of every covered tag.
+  assign rt_valid = scope & cur_retire_reg;
   assign rt_mask = scope ? cur_cover_reg : {NTAG{1'b0}};
   assign rs_valid = scope;
   assign rs_mask = scope ? cur_cover_reg : {NTAG{1'b0}};
@@ -360,7 +349,7 @@ module abt_shootdown #(
     end else begin
       case (state_reg)
         ST_SCOPE: begin
-          if (retire_now) begin
+          if (cur_retire_reg) begin
             state_reg <= ST_DRAIN;
             drain_reg <= DRAIN_LAST;
           end else begin
@@ -392,19 +381,32 @@ module abt_shootdown #(
     end
   end
 
+  // The retire decision is taken in the start cycle and registered, which
+  // keeps the walker's split report off the path to the retire mask. A split
+  // reported in the start cycle counts. One reported in the scope cycle
+  // cannot be for a covered tag, because the restart mark of that cycle
+  // holds the walk's result back.
+  assign start_scope = cand_cover_reg | (start_cover & ltag_active);
+
+  generate
+    for (t = 0; t < NTAG; t = t + 1) begin : g_split
+      assign split_seen[t] = ent_split[t] | (split_valid && split_ltag == t);
+    end
+  endgenerate
+
+  assign start_split = |(start_scope & split_seen);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_src_reg <= {NSRC{1'b0}};
       cur_cmd_reg <= {CMD_W{1'b0}};
       cur_cover_reg <= {NTAG{1'b0}};
       cur_retire_reg <= 1'b0;
-      cur_split_check_reg <= 1'b0;
     end else if (start) begin
       cur_src_reg <= cand_src_reg;
       cur_cmd_reg <= cand_cmd_reg;
-      cur_cover_reg <= cand_cover_reg | (start_cover & ltag_active);
-      cur_retire_reg <= cand_retire_reg;
-      cur_split_check_reg <= cand_split_check_reg;
+      cur_cover_reg <= start_scope;
+      cur_retire_reg <= cand_retire_reg | (cand_split_check_reg & start_split);
     end
   end
 

@@ -219,9 +219,9 @@ module abt_cover_points #(
   c_retire_split_in_scope :
   cover property (scope && stage == `ABT_STAGE_VS && short_range && !split_held && split_arriving);
   c_probe_one_page :
-  cover property (scope && !u_shootdown.retire_now && pages == 16'd0);
+  cover property (scope && !u_shootdown.cur_retire_reg && pages == 16'd0);
   c_probe_eight_pages :
-  cover property (scope && !u_shootdown.retire_now && pages == `ABT_PROBE_PAGES - 1);
+  cover property (scope && !u_shootdown.cur_retire_reg && pages == `ABT_PROBE_PAGES - 1);
 
   // Walk faults
   wire step_result = u_walker.step_live && u_walker.u_step.done;

@@ -301,13 +301,14 @@ module abt_shootdown_sva (
   assert property (prb_valid != '0 |-> open_src != '0 && !retired);
 
   // Twins of the formal job: a start only when the engine is free, the
-  // flush outcome, retirement only for the scope or a split VS tag, no probe
-  // in the scope cycle, and nothing taken, started or finished in reset.
-  logic [NTAG-1:0] split_now;
+  // flush outcome, retirement only for the scope or a VS tag split by the
+  // start cycle, no probe in the scope cycle, and nothing taken, started or
+  // finished in reset.
+  logic [NTAG-1:0] split_seen_q;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int t = 0; t < NTAG; t++) begin
-      split_now[t] = ent_split[t] || (split_valid && split_ltag == t[`ABT_LTAG_W-1:0]);
+      split_seen_q[t] <= ent_split[t] || (split_valid && split_ltag == t[`ABT_LTAG_W-1:0]);
     end
   end
 
@@ -318,7 +319,12 @@ module abt_shootdown_sva (
   a_flush_done_swept :
   assert property (any_done && stage == `ABT_STAGE_ALL |-> flush_swept);
   a_retire_only_scope :
-  assert property (rt_valid |-> ref_retire || (stage == `ABT_STAGE_VS && (rt_mask & split_now) != '0));
+  assert property (rt_valid |-> ref_retire || (stage == `ABT_STAGE_VS && (rt_mask & split_seen_q) != '0));
+
+  // The retire decision is registered in the start cycle, so no walk may
+  // report a split for a covered tag in the scope cycle.
+  a_no_split_in_scope :
+  assert property (rs_valid && split_valid |-> !rs_mask[split_ltag]);
   a_probe_after_scope :
   assert property (prb_valid != '0 |-> !rs_valid);
   a_quiet_in_reset :
