@@ -1,8 +1,9 @@
 `include "abt_defs.vh"
 
 // abt_shootdown with sources that hold their commands, slices that take and
-// finish a probe within a few cycles, and a tag map whose entries change
-// only when a FREE tag is handed out
+// finish a probe within a few cycles, a tag map whose entries change only
+// when a FREE tag is handed out, and a walker that reports no split for a
+// tag marked in the same cycle
 module shootdown_formal (
     input wire clk,
     input wire rst_n,
@@ -261,6 +262,8 @@ module shootdown_formal (
   reg [NTAG-1:0] past_virt;
   reg [NTAG*VMID_W-1:0] past_vmid;
   reg [NTAG*ASID_W-1:0] past_asid;
+  reg [NTAG-1:0] past_split;
+  reg [NTAG-1:0] past_split_seen;
 
   always @(posedge clk) begin
     past_valid <= 1'b1;
@@ -273,6 +276,8 @@ module shootdown_formal (
     past_virt <= ent_virt;
     past_vmid <= ent_vmid;
     past_asid <= ent_asid;
+    past_split <= ent_split;
+    past_split_seen <= split_now;
   end
 
   always @(*) begin
@@ -295,7 +300,15 @@ module shootdown_formal (
                 ent_asid[t*ASID_W+:ASID_W] == past_asid[t*ASID_W+:ASID_W]);
       end
       assume (!(ltag_free[t] && ltag_active[t]));
+
+      // a split flag is set only by a report in the cycle before
+      if (past_valid && ent_split[t] && !past_split[t]) begin
+        assume (past_split_seen[t]);
+      end
     end
+
+    // a restart mark holds back the walk's result and its split report
+    if (rs_valid && split_valid) assume (!rs_mask[split_ltag]);
 
     // slices take a probe and answer it once, within a few cycles
     for (i = 0; i < NSLICE; i = i + 1) begin
@@ -334,7 +347,7 @@ module shootdown_formal (
           end
         end
         assert (!ref_retire || rt_valid);
-        assert (!rt_valid || ref_retire || (open_stage == `ABT_STAGE_VS && |(rt_mask & split_now)));
+        assert (!rt_valid || ref_retire || (open_stage == `ABT_STAGE_VS && |(rt_mask & past_split_seen)));
         assert (flush_all == open_flush);
         assert (!open_flush || (&rs_mask && &rt_mask));
       end
