@@ -48,6 +48,7 @@ module abt_core_port #(
 
     // walk response from the miss table
     input wire wr_valid,
+    input wire wr_pending,
     output wire wr_ack,
     input wire [`ABT_ID_W-1:0] wr_id,
     input wire [`ABT_FAULT_W-1:0] wr_fault,
@@ -157,8 +158,11 @@ module abt_core_port #(
   wire [LTAG_W-1:0] tag = s_req_virt ? tag1_reg : tag0_reg;
 
   // A waiting walk or fence response needs the slot of the request taken
-  // now only when both slots in flight are already owned.
-  wire rsp_wait = fence_done_reg || wr_valid;
+  // now only when both slots in flight are already owned. The walk side uses
+  // wr_pending, which is a flop, so a restart mark that withdraws the
+  // response this cycle does not reach the lookup path. The stall then
+  // leaves a slot unused.
+  wire rsp_wait = fence_done_reg || wr_pending;
   wire stall = rsp_wait && s1_valid_reg && s2_valid_reg;
   wire req_open = rst_n && s_req_valid && !fence_out_reg;
 

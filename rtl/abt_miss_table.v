@@ -46,6 +46,7 @@ module abt_miss_table (
 
     // responses to the core ports
     output wire [`ABT_NCORE-1:0] wr_valid,
+    output wire [`ABT_NCORE-1:0] wr_pending,
     input wire [`ABT_NCORE-1:0] wr_ack,
     output wire [`ABT_NCORE*`ABT_ID_W-1:0] wr_id,
     output wire [`ABT_NCORE*`ABT_FAULT_W-1:0] wr_fault,
@@ -440,6 +441,7 @@ module abt_miss_table (
   generate
     for (g = 0; g < NCORE; g = g + 1) begin : g_response
       assign wr_valid[g] = rst_n && response_valid_reg[g] && !cancel[g];
+      assign wr_pending[g] = rst_n && response_valid_reg[g];
       assign wr_id[g*ID_W+:ID_W] = response_id_reg[g];
       assign wr_fault[g*`ABT_FAULT_W+:`ABT_FAULT_W] = ctx_fault_reg[response_ctx_reg[g]];
       assign wr_implicit[g] = ctx_implicit_reg[response_ctx_reg[g]];

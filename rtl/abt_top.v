@@ -201,6 +201,7 @@ module abt_top #(
 
   // Walk responses
   wire [`ABT_NCORE-1:0] wr_valid;
+  wire [`ABT_NCORE-1:0] wr_pending;
   wire [`ABT_NCORE-1:0] wr_ack;
   wire [`ABT_NCORE*`ABT_ID_W-1:0] wr_id;
   wire [`ABT_NCORE*`ABT_FAULT_W-1:0] wr_fault;
@@ -331,6 +332,7 @@ module abt_top #(
           .res_hit(core_res_hit[c]),
           .res_xlate(core_res_xlate[c*`ABT_XL_W+:`ABT_XL_W]),
           .wr_valid(wr_valid[c]),
+          .wr_pending(wr_pending[c]),
           .wr_ack(wr_ack[c]),
           .wr_id(wr_id[c*`ABT_ID_W+:`ABT_ID_W]),
           .wr_fault(wr_fault[c*`ABT_FAULT_W+:`ABT_FAULT_W]),
@@ -479,6 +481,7 @@ module abt_top #(
       .rs_mask(rs_mask),
       .prot_mask(prot_mask),
       .wr_valid(wr_valid),
+      .wr_pending(wr_pending),
       .wr_ack(wr_ack),
       .wr_id(wr_id),
       .wr_fault(wr_fault),

@@ -26,6 +26,7 @@ module abt_core_port_sva #(
     input logic res_valid,
     input logic res_hit,
     input logic wr_valid,
+    input logic wr_pending,
     input logic wr_ack,
     input logic [`ABT_ID_W-1:0] wr_id,
     input logic [`ABT_VPN_W-1:0] wr_vpn,
@@ -143,7 +144,9 @@ module abt_core_port_sva #(
 
   // walk responses
   a_walk_stall :
-  assert property (wr_valid && s1_valid_reg && s2_valid_reg |-> !lk_valid);
+  assert property (wr_pending && s1_valid_reg && s2_valid_reg |-> !lk_valid);
+  a_walk_pending :
+  assert property (wr_valid |-> wr_pending);
   a_walk_ack_valid :
   assert property (wr_ack |-> wr_valid);
   a_walk_hold :
