@@ -193,7 +193,9 @@ in an idle slot. A core port raises ``lk_valid`` only when it can take the
 lookup: it has a tag for the context, no fence outstanding, and a free
 response slot three cycles later. Walk and fence answers wait for a cycle that
 no lookup owns, and a waiting answer holds off the port's next request for a
-cycle when both slots in flight are taken.
+cycle when both slots in flight are taken. A walk answer counts as waiting
+from the miss table's response register, even in the cycle a restart mark
+withdraws it.
 
 No set holds two valid entries with the same VPN and tag, and no superpage
 array holds two overlapping entries under one tag. A fill reads the set (or
@@ -435,12 +437,13 @@ cycle, so every walk and entry under it comes after the accept.
      - Work
    * - *s*
      - Start: source handshake. For a global command, the link takes the
-       outbound command.
+       outbound command. The scope and the retire decision are registered,
+       counting a split flag reported in this cycle.
    * - *s* + 1
-     - Scope: retire the covered tags if the command retires (including a
-       split flag set in this cycle), clear the VS-cache entries of covered
-       tags, clear the G cache for a G-stage command, flush everything for
-       ALL, mark every walk under a covered tag for restart
+     - Scope: retire the covered tags if the command retires, clear the
+       VS-cache entries of covered tags, clear the G cache for a G-stage
+       command, flush everything for ALL, mark every walk under a covered tag
+       for restart
    * - *s* + 2
      - Probe (address commands only): one probe into the maintenance queue of
        all eight slices, behind any fills already queued
@@ -453,10 +456,23 @@ cycle, so every walk and entry under it comes after the accept.
      - Complete: fence done, link acknowledge or local done of a global
        command, and the L1 broadcast for global and remote commands
 
-Retirement and restart marks share the scope cycle. This closes the race in
-which a walk sets the split flag of a tag between the engine's scope read and
-its restart marks. The engine counts a split being set in the scope cycle as
-set.
+Retirement and restart marks share the scope cycle, and the decision to
+retire is taken one cycle earlier, in the start cycle. It counts every
+covered tag whose split flag is set or is reported by a walk in that cycle.
+No split can fall between the decision and the marks. A walk under a covered
+tag that finishes in the scope cycle is marked in that cycle, so it reports
+nothing, and any result it gives later comes from a restarted walk that read
+the tables again. For example, a walk under tag 4 that reports a split in the
+start cycle 12 of an HFENCE.VVMA by address makes the command retire tag 4 in
+cycle 13. Had it finished in cycle 13, its mark would have held the result
+back and the walk would have restarted.
+
+The decision is registered so that the walker's split report does not reach
+the retire mask in the same cycle. Without the register, one cycle would run
+from the engine's scope through the map's active mask, the walker's output
+stage, the engine's split check and the map's retire mask to the VS cache,
+the slices and the core ports. A retiring tag that is freed in the scope cycle can still be
+counted as split, which only turns the probe into a retirement.
 
 Shootdown budget for a command by address, worst case:
 
@@ -551,7 +567,12 @@ add. The paths we watch are these:
 - The walk caches. A 64-entry CAM compare and a priority pick of the deepest
   level fit one cycle. Insertion is registered.
 - The engine. Covered tags are computed a cycle before the start from
-  registered map state, so the scope cycle only applies masks.
+  registered map state, and the retire decision is registered at the start,
+  so the scope cycle only applies masks.
+- The core port stall. A waiting walk response stalls lookups through the
+  miss table's ``wr_pending``, a flop that does not see the restart mark, so
+  the mark reaches only the response path and not the lookup valid. A
+  response withdrawn by a mark can therefore cost the port one lookup slot.
 
 Ports carry separate minimum and maximum delays in the SDC. Every output is
 registered except the ready outputs named in the interface specification.

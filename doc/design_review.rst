@@ -147,8 +147,9 @@ architecture document and the Aberlour-TLB interface specification.
        scope but before it marks walks for restart. The command probes, the
        walk is not restarted, and its split pieces survive the acknowledge.
      - High
-     - Scope read, retirement and restart marks happen in one cycle, and a
-       split being set in that cycle counts as set.
+     - Retirement and restart marks happen in one cycle. The retire
+       decision is taken in the cycle before and counts a split reported in
+       that cycle (R17).
      - ``tb-split_in_scope_cycle``, ``tb-inval_on_leaf_return`` and the
        split-race variant of the pipeline Murphi model
    * - R16
@@ -162,3 +163,28 @@ architecture document and the Aberlour-TLB interface specification.
        tag is RETIRED or being evicted, so the port evicts again.
      - ``test-ltag_map``, the stall-bound proof of the tag-map formal job and
        ``tb-tag_exhaustion``
+   * - R17
+     - The engine's retire decision is registered in the start cycle, to
+       keep the walker's split report off the retire mask. A walk under a
+       covered tag reports a split in the start cycle and sends its fill.
+       A decision that read only the map's split flags, which take the report
+       a cycle later, probes one set, and the other pieces of the guest
+       superpage survive the acknowledge.
+     - High
+     - The start-cycle decision counts that cycle's split report directly. A
+       walk under a covered tag cannot report in the scope cycle, because the
+       restart mark of that cycle holds its result back.
+     - ``tb-split_in_scope_cycle``, ``tb-split_scope_cycle_sweep``, checker
+       assertion ``a_no_split_in_scope`` and the shootdown proof
+   * - R18
+     - The core port stalls lookups on the miss table's registered response
+       valid, so that the restart mark does not reach the lookup path. If the
+       port also sent the response on that signal, a walk answer withdrawn by
+       a mark in the scope cycle would leave with a translation from before
+       the command.
+     - High
+     - Only the stall uses ``wr_pending``. The response is sent on
+       ``wr_valid``, which the mark withdraws, and only in a slot that no
+       three-cycle answer owns. A withdrawn answer costs one lookup slot.
+     - ``tb-inval_on_leaf_return``, ``tb-hit_latency``, checker assertions
+       ``a_walk_stall`` and ``a_walk_pending``

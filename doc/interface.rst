@@ -507,7 +507,8 @@ The block holds ``s_core_req_ready`` low in these cases only:
   tag is resolved again, and while no tag is free this waits for a scrubber
   sweep)
 - for a lookup in a cycle in which a walk or fence response is waiting and
-  both response slots already in flight are taken
+  both response slots already in flight are taken (a walk response that an
+  invalidation withdraws in that cycle counts as waiting)
 
 A context write is accepted whenever the core has no fence outstanding.
 
@@ -918,8 +919,9 @@ retires when any of these holds:
 - ``addr_en`` is 0
 - the stage is G (entries cannot be found by GPA)
 - ``pages`` is more than 7
-- the stage is VS and a covered context has a split guest superpage, or a
-  walk sets that split flag in the cycle the command reads it
+- the stage is VS and a covered context has a split guest superpage,
+  including one reported by a walk that completes in the cycle of the
+  command's handshake
 
 Otherwise (HOST or VS, by address, at most 8 pages, no split) it probes every
 page in all eight slices. Both actions also clear the walk-cache entries the
