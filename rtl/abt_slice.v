@@ -1,9 +1,10 @@
 `include "abt_defs.vh"
 
 // One TLB slice: 128 sets of eight 4 KiB ways in SRAM plus a 32-entry
-// superpage array. Lookups are pipelined and never stall. Fills and probes
-// wait in one in-order queue for crossbar slots, and scrub slots clear the
-// ways of retired tags one set at a time.
+// superpage array. A granted lookup is registered at the input, reads the
+// macros in cycle 1 and is compared and selected in cycle 2, and it never
+// stalls. Fills and probes wait in one in-order queue for crossbar slots, and
+// scrub slots clear the ways of retired tags one set at a time.
 module abt_slice #(
     parameter SLICE_ID = 0
 ) (
@@ -25,7 +26,7 @@ module abt_slice #(
     input wire [`ABT_NLTAG-1:0] scr_mask,
     output wire scr_done,
 
-    // lookup result (cycle 2)
+    // lookup result (cycle 2, unregistered)
     output wire res_valid,
     output wire [`ABT_CORE_W-1:0] res_core,
     output wire [`ABT_ID_W-1:0] res_id,
@@ -102,8 +103,9 @@ module abt_slice #(
   // Head steps
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PHASE_ISSUE = 2'd0;
-  localparam [PHASE_W-1:0] PHASE_COMPARE = 2'd1;
-  localparam [PHASE_W-1:0] PHASE_WRITE = 2'd2;
+  localparam [PHASE_W-1:0] PHASE_READ = 2'd1;
+  localparam [PHASE_W-1:0] PHASE_COMPARE = 2'd2;
+  localparam [PHASE_W-1:0] PHASE_WRITE = 2'd3;
 
   integer i;
 
@@ -229,43 +231,56 @@ module abt_slice #(
   assign maint_set = head_probe ? head_page[SET_W-1:0] : head_vpn[SET_W+SLICE_W-1:SLICE_W];
   assign maint_tag = head_probe ? head_page[PAGE_W-1:SET_W] : head_vpn[VPN_W-1:VPN_W-TAG_W];
 
-  // Head sequencing. A 4 KiB fill reads its set, compares while the slot goes
-  // to others, then writes. An owned probe reads and clears. A superpage fill
-  // or a probe that owns no page needs no SRAM.
+  // Head sequencing. A slot is only registered here, and the step it grants
+  // runs in the next cycle. A 4 KiB fill reads its set, compares, and asks
+  // for its write slot in the compare cycle. An owned probe reads and clears.
+  // A superpage fill writes the array in the cycle after its slot, and a
+  // probe that owns no page needs no slot.
   reg [PHASE_W-1:0] phase_reg;
   reg [PHASE_W-1:0] phase_next;
   wire issue;
   wire slot;
-  wire fill_read;
-  wire fill_write;
-  wire superpage_fill;
-  wire probe_read;
-  wire probe_skip;
   wire fill_compare;
   wire probe_compare;
+  wire fill_read;
+  wire probe_read;
+  wire probe_skip;
+  wire fill_write;
+  wire superpage_fill;
 
   assign issue = phase_reg == PHASE_ISSUE && head_valid;
-  assign mnt_req = (issue && (!head_probe || head_own)) || phase_reg == PHASE_WRITE;
-  assign slot = mnt_req && mnt_grant;
-
-  assign fill_read = slot && issue && !head_probe && !head_superpage;
-  assign superpage_fill = slot && issue && !head_probe && head_superpage;
-  assign probe_read = slot && issue && head_probe;
-  assign probe_skip = issue && head_probe && !head_own;
-  assign fill_write = slot && phase_reg == PHASE_WRITE;
   assign fill_compare = phase_reg == PHASE_COMPARE && !head_probe;
   assign probe_compare = phase_reg == PHASE_COMPARE && head_probe;
-  assign queue_pop = fill_write || superpage_fill || probe_compare || probe_skip;
+  assign mnt_req = (issue && (!head_probe || head_own)) || fill_compare;
+  assign slot = mnt_req && mnt_grant;
+
+  assign fill_read = phase_reg == PHASE_READ && !head_probe;
+  assign probe_read = phase_reg == PHASE_READ && head_probe;
+  assign probe_skip = issue && head_probe && !head_own;
+  assign fill_write = phase_reg == PHASE_WRITE && !head_superpage;
+  assign superpage_fill = phase_reg == PHASE_WRITE && head_superpage;
+  assign queue_pop = phase_reg == PHASE_WRITE || probe_compare || probe_skip;
 
   always @(*) begin
     phase_next = phase_reg;
-    if (fill_read || probe_read) begin
-      phase_next = PHASE_COMPARE;
-    end else if (fill_compare) begin
-      phase_next = PHASE_WRITE;
-    end else if (probe_compare || fill_write) begin
-      phase_next = PHASE_ISSUE;
-    end
+    case (phase_reg)
+      PHASE_ISSUE: begin
+        if (slot) begin
+          phase_next = !head_probe && head_superpage ? PHASE_WRITE : PHASE_READ;
+        end
+      end
+      PHASE_READ: begin
+        phase_next = PHASE_COMPARE;
+      end
+      // A fill whose write slot is refused reads its set again, because the
+      // macro outputs move on.
+      PHASE_COMPARE: begin
+        phase_next = fill_compare && slot ? PHASE_WRITE : PHASE_ISSUE;
+      end
+      default: begin
+        phase_next = PHASE_ISSUE;
+      end
+    endcase
   end
 
   always @(posedge clk) begin
@@ -276,8 +291,42 @@ module abt_slice #(
     end
   end
 
-  // SRAM slot (cycle 0). The lookup set is muxed last because it arrives
-  // late from the crossbar.
+  // Input registers (cycle 1). Grants and the lookup cross long wires from
+  // the crossbar, so the slice does nothing with them in cycle 0 but
+  // register them. The lookup set is muxed last because it arrives latest.
+  reg s1_lookup_reg;
+  reg s1_scrub_reg;
+  reg [SET_W-1:0] s1_set_reg;
+  reg [`ABT_CORE_W-1:0] s1_core_reg;
+  reg [`ABT_ID_W-1:0] s1_id_reg;
+  reg [VPN_W-1:0] s1_vpn_reg;
+  reg [LTAG_W-1:0] s1_ltag_reg;
+  reg [NLTAG-1:0] s1_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_lookup_reg <= 1'b0;
+      s1_scrub_reg  <= 1'b0;
+    end else begin
+      s1_lookup_reg <= lk_valid;
+      s1_scrub_reg  <= scr_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_set_reg <= lk_valid ? lk_vpn[SET_W+SLICE_W-1:SLICE_W] : scr_grant ? scr_set : maint_set;
+    if (lk_valid) begin
+      s1_core_reg <= lk_core;
+      s1_id_reg   <= lk_id;
+      s1_vpn_reg  <= lk_vpn;
+      s1_ltag_reg <= lk_ltag;
+    end
+    if (scr_grant) begin
+      s1_mask_reg <= scr_mask;
+    end
+  end
+
+  // SRAM access (cycle 1)
   wire ram_read;
   wire [SET_W-1:0] ram_set;
   wire [ENT_W-1:0] ram_wdata;
@@ -287,8 +336,8 @@ module abt_slice #(
   wire [WAY_W-1:0] look_victim;
   reg [WAY_W-1:0] fill_way_reg;
 
-  assign ram_read = lk_valid || scr_grant || fill_read || probe_read;
-  assign ram_set = lk_valid ? lk_vpn[SET_W+SLICE_W-1:SLICE_W] : scr_grant ? scr_set : maint_set;
+  assign ram_read = s1_lookup_reg || s1_scrub_reg || fill_read || probe_read;
+  assign ram_set = s1_set_reg;
   assign ram_wdata = {
     head_xlate[`ABT_XL_GPPN_R],
     head_xlate[`ABT_XL_GPERM_R],
@@ -302,40 +351,74 @@ module abt_slice #(
   // the way invalid, which keeps ltag_active out of the macro enables.
   assign ram_write_keep = ltag_active[head_ltag];
 
-  // Cycle 1 registers
-  reg s1_lookup_reg;
-  reg s1_scrub_reg;
-  reg [SET_W-1:0] s1_set_reg;
-  reg [`ABT_CORE_W-1:0] s1_core_reg;
-  reg [`ABT_ID_W-1:0] s1_id_reg;
-  reg [VPN_W-1:0] s1_vpn_reg;
-  reg [LTAG_W-1:0] s1_ltag_reg;
-  reg [NLTAG-1:0] scrub_mask_reg;
+  // Superpage compare (cycle 1), registered for the way compare
+  wire sp_hit;
+  wire [NSP-1:0] sp_match;
+  wire [XL_W-1:0] sp_xlate;
+  reg [NSP-1:0] s3_sp_touch_reg;
+
+  abt_superpage u_superpage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .look_vpn(s1_vpn_reg),
+      .look_ltag(s1_ltag_reg),
+      .look_hit(sp_hit),
+      .look_match(sp_match),
+      .look_xlate(sp_xlate),
+      .touch_match(s3_sp_touch_reg),
+      .fill_en(superpage_fill),
+      .fill_keep(ltag_active[head_ltag]),
+      .fill_ltag(head_ltag),
+      .fill_vpn(head_vpn),
+      .fill_xlate(head_xlate),
+      .probe_en(probe_read || probe_skip),
+      .probe_mask(head_mask),
+      .probe_first(head_first),
+      .probe_last(head_last),
+      .ret_mask(ret_mask),
+      .flush_all(flush_all)
+  );
+
+  // Cycle 2 registers
+  reg s2_valid_reg;
+  reg s2_scrub_reg;
+  reg [SET_W-1:0] s2_set_reg;
+  reg [`ABT_CORE_W-1:0] s2_core_reg;
+  reg [`ABT_ID_W-1:0] s2_id_reg;
+  reg [VPN_W-1:0] s2_vpn_reg;
+  reg [LTAG_W-1:0] s2_ltag_reg;
+  reg [NLTAG-1:0] s2_mask_reg;
+  reg s2_sp_hit_reg;
+  reg [NSP-1:0] s2_sp_match_reg;
+  reg [XL_W-1:0] s2_sp_xlate_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_lookup_reg <= 1'b0;
-      s1_scrub_reg  <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s2_scrub_reg <= 1'b0;
     end else begin
-      s1_lookup_reg <= lk_valid;
-      s1_scrub_reg  <= scr_grant;
+      s2_valid_reg <= s1_lookup_reg;
+      s2_scrub_reg <= s1_scrub_reg;
     end
   end
 
   always @(posedge clk) begin
-    s1_set_reg <= ram_set;
-    if (lk_valid) begin
-      s1_core_reg <= lk_core;
-      s1_id_reg   <= lk_id;
-      s1_vpn_reg  <= lk_vpn;
-      s1_ltag_reg <= lk_ltag;
+    s2_set_reg <= s1_set_reg;
+    if (s1_lookup_reg) begin
+      s2_core_reg     <= s1_core_reg;
+      s2_id_reg       <= s1_id_reg;
+      s2_vpn_reg      <= s1_vpn_reg;
+      s2_ltag_reg     <= s1_ltag_reg;
+      s2_sp_hit_reg   <= sp_hit;
+      s2_sp_match_reg <= sp_match;
+      s2_sp_xlate_reg <= sp_xlate;
     end
-    if (scr_grant) begin
-      scrub_mask_reg <= scr_mask;
+    if (s1_scrub_reg) begin
+      s2_mask_reg <= s1_mask_reg;
     end
   end
 
-  // Way compare (cycle 1). A maintenance compare takes its key from the
+  // Way compare (cycle 2). A maintenance compare takes its key from the
   // queue head, which stays put until the operation pops.
   wire [ TAG_W-1:0] cmp_tag;
   wire [LTAG_W-1:0] cmp_ltag;
@@ -345,9 +428,9 @@ module abt_slice #(
   wire [  NWAY-1:0] in_mask;
   wire [  NWAY-1:0] key_match;
 
-  assign cmp_tag  = s1_lookup_reg ? s1_vpn_reg[VPN_W-1:VPN_W-TAG_W] : maint_tag;
-  assign cmp_ltag = s1_lookup_reg ? s1_ltag_reg : head_ltag;
-  assign cmp_mask = s1_scrub_reg ? scrub_mask_reg : head_mask;
+  assign cmp_tag  = s2_valid_reg ? s2_vpn_reg[VPN_W-1:VPN_W-TAG_W] : maint_tag;
+  assign cmp_ltag = s2_valid_reg ? s2_ltag_reg : head_ltag;
+  assign cmp_mask = s2_scrub_reg ? s2_mask_reg : head_mask;
 
   genvar way;
   generate
@@ -403,42 +486,14 @@ module abt_slice #(
   wire clear_en;
   wire [NWAY-1:0] clear_ways;
 
-  assign clear_en   = probe_compare || s1_scrub_reg;
-  assign clear_ways = s1_scrub_reg ? look_valid & in_mask : look_valid & tag_equal & in_mask;
+  assign clear_en   = probe_compare || s2_scrub_reg;
+  assign clear_ways = s2_scrub_reg ? look_valid & in_mask : look_valid & tag_equal & in_mask;
 
-  // Superpage compare runs beside the way compare
-  wire sp_hit;
-  wire [NSP-1:0] sp_match;
-  wire [XL_W-1:0] sp_xlate;
-  reg [NSP-1:0] s2_sp_touch_reg;
-
-  abt_superpage u_superpage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .look_vpn(s1_vpn_reg),
-      .look_ltag(s1_ltag_reg),
-      .look_hit(sp_hit),
-      .look_match(sp_match),
-      .look_xlate(sp_xlate),
-      .touch_match(s2_sp_touch_reg),
-      .fill_en(superpage_fill),
-      .fill_keep(ltag_active[head_ltag]),
-      .fill_ltag(head_ltag),
-      .fill_vpn(head_vpn),
-      .fill_xlate(head_xlate),
-      .probe_en(probe_read || probe_skip),
-      .probe_mask(head_mask),
-      .probe_first(head_first),
-      .probe_last(head_last),
-      .ret_mask(ret_mask),
-      .flush_all(flush_all)
-  );
-
-  // Result select. A 4 KiB way wins over a superpage that covers the same
+  // Result (cycle 2). It leaves the slice unregistered, and the core port
+  // registers it. A 4 KiB way wins over a superpage that covers the same
   // page under the same tag.
   wire way_hit;
   wire [XL_W-1:0] way_xlate;
-  wire [XL_W-1:0] hit_xlate;
 
   assign way_hit = |key_match;
   assign way_xlate = {
@@ -448,80 +503,64 @@ module abt_slice #(
     `ABT_SIZE_4K,
     way_entry[`ABT_ENT_PPN_R]
   };
-  assign hit_xlate = way_hit ? way_xlate : sp_xlate;
-
-  // Cycle 2 registers
-  reg s2_valid_reg;
-  reg s2_hit_reg;
-  reg s2_way_hit_reg;
-  reg [`ABT_CORE_W-1:0] s2_core_reg;
-  reg [`ABT_ID_W-1:0] s2_id_reg;
-  reg [VPN_W-1:0] s2_vpn_reg;
-  reg [LTAG_W-1:0] s2_ltag_reg;
-  reg [XL_W-1:0] s2_xlate_reg;
-  reg [SET_W-1:0] s2_set_reg;
-  reg [WAY_W-1:0] s2_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-      s2_way_hit_reg <= 1'b0;
-      s2_sp_touch_reg <= {NSP{1'b0}};
-    end else begin
-      s2_valid_reg <= s1_lookup_reg;
-      s2_way_hit_reg <= s1_lookup_reg && way_hit;
-      s2_sp_touch_reg <= s1_lookup_reg && !way_hit ? sp_match : {NSP{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_lookup_reg) begin
-      s2_hit_reg   <= way_hit || sp_hit;
-      s2_core_reg  <= s1_core_reg;
-      s2_id_reg    <= s1_id_reg;
-      s2_vpn_reg   <= s1_vpn_reg;
-      s2_ltag_reg  <= s1_ltag_reg;
-      s2_xlate_reg <= hit_xlate;
-      s2_set_reg   <= s1_set_reg;
-      s2_way_reg   <= way_index;
-    end
-  end
 
   assign res_valid = s2_valid_reg;
   assign res_core = s2_core_reg;
   assign res_id = s2_id_reg;
-  assign res_hit = s2_hit_reg;
+  assign res_hit = s2_valid_reg && (way_hit || s2_sp_hit_reg);
   assign res_vpn = s2_vpn_reg;
   assign res_ltag = s2_ltag_reg;
-  assign res_xlate = s2_xlate_reg;
+  assign res_xlate = way_hit ? way_xlate : s2_sp_xlate_reg;
 
-  // Way storage. Valid and PLRU writes take the set from the queue head
-  // rather than from the slot mux, which keeps the grant inputs off those
-  // flops.
+  // Replacement update (cycle 3)
+  reg s3_way_hit_reg;
+  reg [SET_W-1:0] s3_set_reg;
+  reg [WAY_W-1:0] s3_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_way_hit_reg  <= 1'b0;
+      s3_sp_touch_reg <= {NSP{1'b0}};
+    end else begin
+      s3_way_hit_reg  <= s2_valid_reg && way_hit;
+      s3_sp_touch_reg <= s2_valid_reg && !way_hit ? s2_sp_match_reg : {NSP{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_set_reg <= s2_set_reg;
+      s3_way_reg <= way_index;
+    end
+  end
+
+  // Way storage. A fill writes the set registered with its write slot.
   abt_slice_array u_array (
       .clk(clk),
       .rst_n(rst_n),
       .ram_read(ram_read),
       .ram_write(fill_write),
       .ram_set(ram_set),
-      .ram_write_set(maint_set),
+      .ram_write_set(s1_set_reg),
       .ram_write_way(fill_way_reg),
       .ram_write_keep(ram_write_keep),
       .ram_wdata(ram_wdata),
       .ram_rdata(ram_rdata),
-      .look_set(s1_set_reg),
+      .look_set(s2_set_reg),
       .look_valid(look_valid),
       .look_victim(look_victim),
       .clear_en(clear_en),
-      .clear_set(s1_set_reg),
+      .clear_set(s2_set_reg),
       .clear_ways(clear_ways),
       .flush_all(flush_all),
-      .touch_en(s2_way_hit_reg),
-      .touch_set(s2_set_reg),
-      .touch_way(s2_way_reg)
+      .touch_en(s3_way_hit_reg),
+      .touch_set(s3_set_reg),
+      .touch_way(s3_way_reg)
   );
 
-  // Completion pulses
+  // Completion pulses. A probe or scrub reports in its clear cycle, because
+  // nothing that acts on the pulse can reach the set before the clear lands.
+  // A fill reports after its write, which the miss table's window counts on.
   reg fill_done_reg;
   reg [CTX_W-1:0] fill_done_ctx_reg;
   reg prb_done_reg;
@@ -534,7 +573,7 @@ module abt_slice #(
       scr_done_reg  <= 1'b0;
     end else begin
       fill_done_reg <= fill_write || superpage_fill;
-      prb_done_reg  <= probe_compare || probe_skip;
+      prb_done_reg  <= probe_read || probe_skip;
       scr_done_reg  <= s1_scrub_reg;
     end
   end

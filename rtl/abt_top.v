@@ -124,6 +124,13 @@ module abt_top #(
   wire [`ABT_NSLICE*`ABT_LTAG_W-1:0] res_ltag;
   wire [`ABT_NSLICE*`ABT_XL_W-1:0] res_xlate;
 
+  // Slice misses registered for the miss table (cycle 3)
+  reg [`ABT_NSLICE-1:0] miss_valid_reg;
+  reg [`ABT_NSLICE*`ABT_CORE_W-1:0] miss_core_reg;
+  reg [`ABT_NSLICE*`ABT_ID_W-1:0] miss_id_reg;
+  reg [`ABT_NSLICE*`ABT_VPN_W-1:0] miss_vpn_reg;
+  reg [`ABT_NSLICE*`ABT_LTAG_W-1:0] miss_ltag_reg;
+
   // Slice result routed back to each core
   reg [`ABT_NCORE-1:0] core_res_valid;
   reg [`ABT_NCORE-1:0] core_res_hit;
@@ -165,6 +172,7 @@ module abt_top #(
   wire [`ABT_LTAG_W-1:0] rv_ltag;
   wire [`ABT_NCORE*`ABT_NLTAG-1:0] port_hold;
   wire [`ABT_NSLICE*`ABT_NLTAG-1:0] slice_hold;
+  reg [`ABT_NSLICE*`ABT_NLTAG-1:0] lookup_hold;
   wire [`ABT_NLTAG-1:0] miss_hold;
   wire [`ABT_NLTAG-1:0] ltag_active;
   wire [`ABT_NLTAG-1:0] ltag_free;
@@ -362,8 +370,9 @@ module abt_top #(
     end
   endgenerate
 
-  // Route each slice result to the core that issued the lookup. A core has
-  // at most one lookup in each pipeline stage, so at most one slice matches.
+  // Route each slice result to the core that issued the lookup, in the
+  // cycle of its compare. A core has at most one lookup in each pipeline
+  // stage, so at most one slice matches.
   integer r;
   integer q;
   always @(*) begin
@@ -451,16 +460,52 @@ module abt_top #(
     end
   endgenerate
 
+  // Slice misses are registered before the miss table, because the table
+  // sits far from the slices and the result is ready late in cycle 2. The
+  // register holds the miss's tag for the map, between the slice pipeline
+  // and the miss table entry.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_valid_reg <= {`ABT_NSLICE{1'b0}};
+    end else begin
+      miss_valid_reg <= res_valid & ~res_hit;
+    end
+  end
+
+  integer m;
+  integer n;
+  always @(posedge clk) begin
+    for (m = 0; m < `ABT_NSLICE; m = m + 1) begin
+      if (res_valid[m]) begin
+        miss_core_reg[m*`ABT_CORE_W+:`ABT_CORE_W] <= res_core[m*`ABT_CORE_W+:`ABT_CORE_W];
+        miss_id_reg[m*`ABT_ID_W+:`ABT_ID_W] <= res_id[m*`ABT_ID_W+:`ABT_ID_W];
+        miss_vpn_reg[m*`ABT_VPN_W+:`ABT_VPN_W] <= res_vpn[m*`ABT_VPN_W+:`ABT_VPN_W];
+        miss_ltag_reg[m*`ABT_LTAG_W+:`ABT_LTAG_W] <= res_ltag[m*`ABT_LTAG_W+:`ABT_LTAG_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    lookup_hold = slice_hold;
+    for (m = 0; m < `ABT_NSLICE; m = m + 1) begin
+      for (n = 0; n < `ABT_NLTAG; n = n + 1) begin
+        if (miss_valid_reg[m] && miss_ltag_reg[m*`ABT_LTAG_W+:`ABT_LTAG_W] == n[`ABT_LTAG_W-1:0]) begin
+          lookup_hold[m*`ABT_NLTAG+n] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Miss table and walk scheduler
   abt_miss_table u_miss_table (
       .clk(clk),
       .rst_n(rst_n),
-      .res_valid(res_valid),
-      .res_hit(res_hit),
-      .res_core(res_core),
-      .res_id(res_id),
-      .res_vpn(res_vpn),
-      .res_ltag(res_ltag),
+      .res_valid(miss_valid_reg),
+      .res_hit({`ABT_NSLICE{1'b0}}),
+      .res_core(miss_core_reg),
+      .res_id(miss_id_reg),
+      .res_vpn(miss_vpn_reg),
+      .res_ltag(miss_ltag_reg),
       .ws_valid(ws_valid),
       .ws_ready(ws_ready),
       .ws_ctx(ws_ctx),
@@ -665,7 +710,7 @@ module abt_top #(
       .rv_ack(rv_ack),
       .rv_ltag(rv_ltag),
       .port_hold(port_hold),
-      .slice_hold(slice_hold),
+      .slice_hold(lookup_hold),
       .miss_hold(miss_hold),
       .ltag_active(ltag_active),
       .ent_virt(ent_virt),

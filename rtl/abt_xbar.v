@@ -3,8 +3,8 @@
 // Grants each slice one operation per cycle. Maintenance holds the slot while
 // it asks, an urgent scrub takes every other slot, lookups share the rest
 // round-robin by core and the scrubber gets what is left idle. The grant and
-// the payload select are combinational because the accepted lookup drives
-// the SRAM address in the same cycle.
+// the payload select are combinational because the grant is the core port
+// handshake, and each slice registers what it was granted.
 module abt_xbar (
     input wire clk,
     input wire rst_n,

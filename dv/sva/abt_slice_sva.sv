@@ -35,8 +35,11 @@ module abt_slice_sva (
     input wire [`ABT_LTAG_W-1:0] head_ltag,
     input wire [`ABT_XL_W-1:0] head_xlate,
     input wire s1_lookup_reg,
-    input wire s1_scrub_reg,
     input wire [`ABT_LTAG_W-1:0] s1_ltag_reg,
+    input wire s2_valid_reg,
+    input wire s2_scrub_reg,
+    input wire [`ABT_LTAG_W-1:0] s2_ltag_reg,
+    input wire [`ABT_SET_W-1:0] s2_set_reg,
     input wire fill_compare,
     input wire probe_compare,
     input wire fill_write,
@@ -44,7 +47,6 @@ module abt_slice_sva (
     input wire ram_write_keep,
     input wire [`ABT_SET_W-1:0] ram_set,
     input wire [`ABT_WAY_W-1:0] fill_way_reg,
-    input wire [`ABT_SET_W-1:0] s1_set_reg,
     input wire [`ABT_NWAY-1:0] look_valid,
     input wire [`ABT_NWAY*`ABT_ENT_W-1:0] ram_rdata,
     input wire [`ABT_NWAY-1:0] key_match,
@@ -133,7 +135,7 @@ module abt_slice_sva (
 
   // Hits are unique
   a_way_hit_onehot :
-  assert property (s1_lookup_reg |-> $onehot0(key_match))
+  assert property (s2_valid_reg |-> $onehot0(key_match))
   else $error("slice: two ways hit");
 
   a_fill_match_onehot :
@@ -158,11 +160,11 @@ module abt_slice_sva (
   endfunction
 
   a_no_duplicate :
-  assert property ((s1_lookup_reg || s1_scrub_reg || fill_compare || probe_compare) |->
+  assert property ((s2_valid_reg || s2_scrub_reg || fill_compare || probe_compare) |->
                    !set_has_duplicate(
       look_valid, ram_rdata
   ))
-  else $error("slice: duplicate entry in set %0d", s1_set_reg);
+  else $error("slice: duplicate entry in set %0d", s2_set_reg);
 
   // Fills under inactive tags never become valid
   logic [NSET*NWAY-1:0] array_valid_q;
@@ -194,9 +196,9 @@ module abt_slice_sva (
   else $error("slice: superpage fill with an unknown size");
 
   // A scrub clear never removes the way a fill writes in the same cycle,
-  // the only cycle between the scrub read and its clear.
+  // the only write that can land between the scrub read and its clear.
   a_scrub_spares_fill :
-  assert property (s1_scrub_reg && fill_write && ram_write_keep && ram_set == s1_set_reg &&
+  assert property (s2_scrub_reg && fill_write && ram_write_keep && ram_set == s2_set_reg &&
                    !flush_all |=> array_valid[int'($past(
       ram_set
   ))*NWAY+int'($past(
@@ -206,6 +208,7 @@ module abt_slice_sva (
 
   // A scrub clears every valid way of a masked tag in the set it read, except
   // the way a fill under an active tag writes in the clear cycle.
+  logic [`ABT_NLTAG-1:0] scrub_grant_mask_q;
   logic [`ABT_NLTAG-1:0] scrub_mask_q;
   logic scrub_check_q;
   logic [`ABT_SET_W-1:0] scrub_set_q;
@@ -219,15 +222,16 @@ module abt_slice_sva (
       wire [KEY_W-1:0] key = ram_rdata[way*ENT_W+:KEY_W];
 
       assign scrub_masked[way] = look_valid[way] && scrub_mask_q[key[`ABT_ENT_LTAG_R]];
-      assign scrub_spared[way] = fill_write && ram_write_keep && ram_set == s1_set_reg &&
+      assign scrub_spared[way] = fill_write && ram_write_keep && ram_set == s2_set_reg &&
           fill_way_reg == way;
     end
   endgenerate
 
   always @(posedge clk) begin
-    if (scr_grant) scrub_mask_q <= scr_mask;
-    scrub_check_q <= s1_scrub_reg && !flush_all;
-    scrub_set_q   <= s1_set_reg;
+    scrub_grant_mask_q <= scr_mask;
+    scrub_mask_q <= scrub_grant_mask_q;
+    scrub_check_q <= s2_scrub_reg && !flush_all;
+    scrub_set_q <= s2_set_reg;
     scrub_ways_q  <= scrub_masked & ~scrub_spared;
   end
 
@@ -238,7 +242,11 @@ module abt_slice_sva (
   // Holders
   a_hold_lookup :
   assert property (s1_lookup_reg |-> hold_mask[s1_ltag_reg])
-  else $error("slice: lookup tag not held");
+  else $error("slice: lookup tag not held in cycle 1");
+
+  a_hold_compare :
+  assert property (s2_valid_reg |-> hold_mask[s2_ltag_reg])
+  else $error("slice: lookup tag not held in cycle 2");
 
   a_hold_fill :
   assert property (queue_count_reg != 3'd0 && !head_probe |-> hold_mask[head_ltag])

@@ -308,9 +308,11 @@ package slice_model_pkg;
       end
     endfunction
 
+    // Flush-all in cycle f. A lookup compares the ways two cycles after its
+    // accept, so one accepted in the cycle before the flush may miss a way.
     function void flush(longint f);
       foreach (entries[i]) begin
-        entries[i].may_go(f);
+        entries[i].may_go(entries[i].sp ? f : f - 1);
         entries[i].must_go(f + 1);
       end
     endfunction

@@ -420,7 +420,7 @@ module tb_slice #(
     flush_all  = 1'b0;
 
     // tag events first, so that a same-cycle fill sees the new state
-    if (between_hold >= 0 && between_left < 0 && dut.fill_compare && dut.maint_set == between_set)
+    if (between_hold >= 0 && between_left < 0 && dut.fill_read && dut.maint_set == between_set)
     begin
       between_left = 0;
       if (between_own >= 0) retire_tag(between_own);
@@ -658,12 +658,12 @@ module tb_slice #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && dut.s1_scrub_reg && dut.fill_write && dut.ram_set == dut.s1_set_reg)
+    if (rst_n && dut.s2_scrub_reg && dut.fill_write && dut.ram_set == dut.s2_set_reg)
       cov_scrub_race++;
-    if (rst_n && dut.s1_scrub_reg && dut.probe_read && dut.maint_set == dut.s1_set_reg)
+    if (rst_n && dut.s2_scrub_reg && dut.probe_read && dut.maint_set == dut.s2_set_reg)
       cov_probe_behind++;
     if (rst_n && dut.fill_write && between_scrub_at >= 0 && dut.maint_set == between_set) begin
-      if (cycle == between_scrub_at + 1) cov_between_same++;
+      if (cycle == between_scrub_at + 2) cov_between_same++;
       else cov_between_before++;
       if (!dut.ram_write_keep) cov_between_dropped++;
       between_scrub_at = -1;
@@ -925,10 +925,10 @@ module tb_slice #(
     end
   endtask
 
-  // A scrub slot of the set a fill has read, in its compare cycle or while
-  // its write is held back, so the clear lands with the write or before it.
-  // Even rounds fill over a full set of a retired tag. Odd rounds refill a
-  // page of the fill's own tag and retire that tag at the compare, so the
+  // A scrub slot of the set a fill is reading, in its read cycle or while
+  // its write slot is held back, so the clear lands with the write or before
+  // it. Even rounds fill over a full set of a retired tag. Odd rounds refill
+  // a page of the fill's own tag and retire that tag at the read, so the
   // write must leave the way invalid after the scrub has passed.
   task automatic phase_scrub_between();
     bit [6:0] set;
