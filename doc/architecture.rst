@@ -110,11 +110,14 @@ Main internal interfaces
    * - ``lk_*``
      - core port, crossbar
      - Lookup in cycle 0, {VPN, local tag, ID}. ``lk_grant`` is the slice
-       slot and is the request handshake.
+       slot and is the request handshake. The slice registers the granted
+       lookup.
    * - ``res_*``
      - slice, core port and miss table
-     - Registered result in cycle 2. A miss (``res_hit`` = 0) is written into
-       the miss table at the end of that cycle.
+     - Result in cycle 2. ``res_hit`` and ``res_xlate`` come straight from
+       the compare, unregistered. The core port registers the result, and
+       the top level registers a miss (``res_hit`` = 0) for the miss table,
+       which writes it at the end of cycle 3.
    * - ``fill_*``, ``fill_done``
      - walker, slice
      - One fill per finished walk to slice VPN[2:0], issued in the same cycle
@@ -167,24 +170,38 @@ that miss in that slice.
    * - Cycle
      - Work
    * - 0
-     - Core port raises ``lk_valid``, crossbar grants, request handshake, the
-       slice drives the SRAM address of the set
+     - Core port raises ``lk_valid``, crossbar grants, request handshake. The
+       slice registers the granted lookup and its slot grants at its input.
    * - 1
-     - SRAM data out, tag, local tag and valid compare on eight ways,
-       superpage compare in parallel, 8:1 select of the hit way, chosen
-       entry registered
+     - The input registers drive the SRAM address of all sixteen macros.
+       Superpage compare, registered.
    * - 2
-     - Slice result registered and routed to the core port, miss written into
-       the miss table, response register loaded
+     - SRAM data out, tag, local tag and valid compare on eight ways, merge
+       with the superpage result, 8:1 select of the hit way. The result
+       leaves the slice unregistered and loads the core port's response
+       register. A miss is registered in front of the miss table.
    * - 3
-     - ``m_core_rsp_valid``
+     - ``m_core_rsp_valid``. A miss is written into the miss table.
 
-The accept and the SRAM address are in the same cycle, because a queue
-between them would make the latency variable. The 8:1 select must finish in
-cycle 1, because a single-port macro shows the next operation's set from
-cycle 2 on (two lookups to one slice in back-to-back cycles read different
-sets). A lookup is accepted only when it can run to the end without a stall,
-so nothing after cycle 0 waits.
+The slice does nothing with a grant in cycle 0 but register it, because the
+nets from the core ports through the crossbar to a slice run hundreds of
+micrometres and need the rest of the cycle. The register stage is fixed, so
+the latency stays three cycles. There is no queue between the accept and
+the SRAM address. The 8:1 select must finish in cycle 2, because a
+single-port macro shows the next operation's set from cycle 3 on (two
+lookups to one slice in back-to-back cycles read different sets). The valid
+and PLRU bits of the set are read in cycle 2 as well, next to the macro
+outputs, so every clear and write that lands up to the end of cycle 1 is
+seen without a bypass. A lookup is accepted only when it can run to the end
+without a stall, so nothing after cycle 0 waits.
+
+Maintenance steps follow the same rule: each runs in the cycle after its
+slot. A 4 KiB fill gets a slot for its read, reads its set in the next
+cycle, compares in the cycle after that and asks for its write slot in the
+same cycle, then writes. A probe that owns a page gets a read slot, reads,
+and clears in its compare cycle. A superpage fill writes the array in the
+cycle after its slot. The slot rules below are unchanged, so a fill still
+takes two slots and a probe one.
 
 The crossbar gives each slice one operation per cycle, in this priority:
 maintenance (the slot stays with the queue while it asks), an urgent scrub on
@@ -237,20 +254,22 @@ Warm walk budget, from the lookup's accept (cycle 0) to its response, with the
      - Cycle
    * - Miss known in the slice
      - 2
+   * - Miss registered in front of the miss table
+     - 3
    * - Miss table write, merge compare, walk allocated
-     - 3 to 4
+     - 4 to 5
    * - Step pipeline select, VS-cache hit
-     - 5 to 6
+     - 6 to 7
    * - ``m_axi_arvalid`` (registered)
-     - 7
+     - 8
    * - R valid, 150 cycles after the AR handshake
-     - 157
+     - 158
    * - PTE check, G-cache hit for the final GPA
-     - 158 to 159
+     - 159 to 160
    * - Result registered, response slot taken
-     - 160
+     - 161
    * - ``m_core_rsp_valid``
-     - 163
+     - 164
 
 Walker
 ------
@@ -361,7 +380,8 @@ therefore always has a tag on its way back, and it waits only for sweeps.
 A RETIRED entry keeps its fields until it is freed. It is freed when a sweep
 that started after its retirement has finished in all eight slices, or a
 flush-all has reached its drain step, and nothing holds the tag any more. The
-holders are the core port registers, lookups in slice cycles 0 to 2, miss
+holders are the core port registers, lookups in cycles 1 and 2 of the slice
+pipeline, misses in the register in front of the miss table (cycle 3), miss
 table entries, walk contexts and queued fills. A fill, walk-cache insertion or
 superpage write under a tag that is not ACTIVE is dropped, so a freed and
 reused tag can never be written by an old fill.
@@ -376,21 +396,22 @@ Scrubber
 
 The scrubber is idle until the map reports RETIRED tags that need a sweep. A
 sweep snapshots them as its mask and walks sets 0 to 127 in every slice. Each
-slice has its own set counter, which steps on every scrub grant, so
-back-to-back scrub slots read consecutive sets and no set is read twice. The
-counter is a flop and the grant only selects it onto the SRAM address, as it
-does the lookup set. In the granted slot the slice reads the set, in the next
-cycle it clears the valid bit of every way whose tag is in the mask, and in
-the cycle after that it raises ``scr_done``. The sweep ends when every slice
-has been granted all 128 sets and the last ``scr_done`` is back, because only
-then has the last clear landed, and the mask goes back to the map.
-Superpage and walk-cache entries of retiring tags are cleared by mask in the
-retirement cycle, so the sweep only deals with the SRAM ways.
+slice has its own set counter, which steps on every scrub grant, so back-to-
+back scrub slots read consecutive sets and no set is read twice. The slice
+registers the counter with the grant, reads the set in the next cycle, and in
+the cycle after that clears the valid bit of every way whose tag is in the
+mask and raises ``scr_done``. The clear lands at the end of that cycle, before
+the map can free a tag on the strength of the pulse. The sweep ends when every
+slice has been granted all 128 sets and the last ``scr_done`` is back, and the
+mask goes back to the map. Superpage and walk-cache entries of retiring tags
+are cleared by mask in the retirement cycle, so the sweep only deals with the
+SRAM ways.
 
 A fill reads its set, compares, and writes in a later slot, so a scrub slot
-can fall in between. For example, a fill reads set 9 in cycle 10, the
-scrubber gets the slot of cycle 11 while the fill compares, and its clear of
-set 9 lands in cycle 12 together with the fill write. The write wins for its
+can fall in between. For example, a fill gets the slot of cycle 10 and reads
+set 9 in cycle 11. The scrubber gets the slot of cycle 11 and reads set 9 in
+cycle 12, while the fill compares and takes its write slot. The scrub clear of
+set 9 lands in cycle 13 together with the fill write. The write wins for its
 own way, because the scrub read the old contents. A fill makes its way valid
 only if its tag is still ACTIVE in the write cycle, so a fill whose tag
 retired after its compare leaves the way invalid and cannot revive a way that
@@ -470,18 +491,19 @@ Shootdown budget for a command by address, worst case:
      - 1
    * - Probe queued
      - 2
-   * - Up to four queued fills ahead (read and write slot each)
-     - 3 to 10
-   * - Probe read slot, compare, clear, ``prb_done``
-     - 11 to 13
+   * - Up to four queued fills ahead (slot, read, compare and write slot,
+       write)
+     - 3 to 18
+   * - Probe slot, read, then clear and ``prb_done``
+     - 19 to 21
    * - Drain
-     - 14 to 16
+     - 22 to 24
    * - Complete, fence done to the port
-     - 17
+     - 25
    * - Response slot at the port, ``m_core_rsp_valid``
-     - up to 21
+     - up to 29
 
-That leaves about 19 cycles of margin against the 40-cycle bound. A command
+That leaves about 11 cycles of margin against the 40-cycle bound. A command
 that retires skips the probe and completes at *s* + 4. Flush-all clears every
 valid bit, superpage entry and both walk caches in the scope cycle, retires
 every tag and completes at *s* + 4, far inside its 200-cycle bound.
@@ -543,11 +565,18 @@ The clock period is 2.5 ns on ASAP7. At the slow corner a 32-bit add takes
 about 1.1 ns, so each pipeline stage does at most one wide compare or one
 add. The paths we watch are these:
 
-- Cycle 0 of a lookup. The core's valid, the crossbar grant and the SRAM
-  address are in one cycle, and ``s_core_req_ready`` is combinational from
-  the request inputs. The grant is a one-hot round-robin per slice.
-- Cycle 1 of a lookup. Macro clock-to-output, eight 28-bit tag compares, the
-  superpage compare of 32 entries and the 8:1 select share the cycle.
+- Cycle 0 of a lookup. The core's valid, the crossbar grant and the wire to
+  the slice input registers share the cycle, and ``s_core_req_ready`` is
+  combinational from the request inputs. The grant is a one-hot round-robin
+  per slice.
+- Cycle 1 of a lookup. The macro address comes from flops, and the
+  superpage compare of 32 entries has the cycle to itself.
+- Cycle 2 of a lookup. Macro clock-to-output, eight 28-bit tag compares, the
+  8:1 select and the wire to the core port's response register share the
+  cycle. The core port also decides in this cycle, from ``res_hit``, whether
+  a walk or fence answer may take the response slot, and that decision
+  reaches ``wr_ack`` in the miss table. It is the path to watch after
+  placement.
 - The walk caches. A 64-entry CAM compare and a priority pick of the deepest
   level fit one cycle. Insertion is registered.
 - The engine. Covered tags are computed a cycle before the start from

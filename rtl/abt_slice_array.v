@@ -9,7 +9,7 @@ module abt_slice_array (
     input wire clk,
     input wire rst_n,
 
-    // macro access (cycle 0)
+    // macro access (cycle 1)
     input wire ram_read,
     input wire ram_write,
     input wire [`ABT_SET_W-1:0] ram_set,
@@ -19,7 +19,7 @@ module abt_slice_array (
     input wire [`ABT_ENT_W-1:0] ram_wdata,
     output wire [`ABT_NWAY*`ABT_ENT_W-1:0] ram_rdata,
 
-    // state of the set under compare (cycle 1)
+    // state of the set under compare (cycle 2)
     input  wire [`ABT_SET_W-1:0] look_set,
     output wire [ `ABT_NWAY-1:0] look_valid,
     output wire [`ABT_WAY_W-1:0] look_victim,
