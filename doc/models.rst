@@ -25,18 +25,22 @@ counterexample, and when a verifier exits non-zero. It is not part of CI.
    * - Model
      - States
      - Rules fired
-     - Time (4 threads)
+     - Time
    * - ``model/link.m``
      - 2,473,022
      - 13,500,444
-     - 82 s
+     - 82 s (4 threads)
    * - ``model/pipeline.m``
-     - 2,596,480
-     - 19,553,196
-     - 72 s
+     - 5,709,162
+     - 41,835,563
+     - 692 s (2 threads)
 
 The times were measured on a shared 8-core host under load, so a quiet host
-is faster.
+is faster. A model is meant to finish within five minutes, or be cut down.
+The pipeline model has twice the states it had before the slice gained its
+input registers, and at 692 s on that host it is past that. It has not been
+run with four threads or on a quiet host since, and it has not been cut
+down yet.
 
 Each model states the no-stale property as an assertion that the verifier
 evaluates in every state it reaches. In the link model it is checked when an
@@ -48,8 +52,10 @@ prints the failed property and stops with an error. We confirmed this on a
 copy of the models with one fault planted in each: a link engine that
 acknowledges a remote command without applying it, and a drain of two cycles
 instead of three in the pipeline model. Each run stopped on its no-stale
-assertion within seconds, after 2,351 and 62,941 states, and ``make model``
-failed.
+assertion, the link model after 2,351 states and the pipeline model after
+1,137,341 states (105 s on one thread, with the three-cycle lookup pipeline
+described below), and the verifier exited with an error, which fails
+``make model``.
 
 Each model keeps its design choices as constants at the top of the file.
 Changing them as the counterexample tables below say, and running the model
@@ -219,18 +225,22 @@ outstanding read, and the victim way when both ways are valid.
 * The owning set of one page with two ways, and one way of another set. Only
   context 0 has a split page, whose second piece lives in that other set,
   where a probe by address does not look.
-* The lookup pipeline (accept and SRAM read in cycle 0, compare in cycle 1,
-  result in cycle 2, response at the port in cycle 3), the maintenance queue
-  of depth two (a fill takes a read slot and a write slot, a probe a read
-  slot and then clears in the next cycle), and the grant order maintenance,
-  lookup, scrub.
-* The scrubber sweeping both sets. It reads a set in a free slot, clears in
-  the next cycle, and spares a way written in that cycle.
+* The lookup pipeline (accept in cycle 0, SRAM read from the input register
+  in cycle 1, compare in cycle 2, response at the port or miss register in
+  cycle 3, miss written into the table at the end of cycle 3), the
+  maintenance queue of depth two, and the grant order maintenance, lookup,
+  scrub. Every maintenance step runs in the cycle after its slot. A fill
+  takes a slot, reads, compares and takes its write slot, then writes. A
+  probe takes a slot, reads, then clears.
+* The scrubber sweeping both sets. It takes a free slot, reads the set in
+  the next cycle, clears in the cycle after that, and spares a way written
+  in the clear cycle.
 * The map with two tags (FREE, ACTIVE, RETIRED, the split flag and the sweep
   state). A tag becomes FREE after a sweep that started after its
   retirement, or after a flush-all's drain step, and only when no holder had
   it in the previous cycle. The holders are the port register, the lookups in
-  cycles 1 and 2, the miss table, the walk and queued fills.
+  cycles 1 and 2, a miss in cycle 3, the miss table, the walk and queued
+  fills.
 * One walk context with one read outstanding, its restart (drop the data of
   the read in flight, or restart at once when the mark and the data meet),
   its answer and fill, and the window after the fill in which it stays
@@ -323,7 +333,10 @@ the retirement or the last probe clear, or later.
 
 For the split race, either the restart marks in the scope cycle or the split
 bypass alone is enough. With the marks a cycle late and the bypass kept, the
-model passed 2,910,722 states without an error. The design has both.
+model passed 2,910,722 states without an error. That run was made before the
+slice gained its input registers and has not been repeated on the present
+model. With both taken away, the present model fails on the no-stale
+assertion after 2,220,379 states. The design has both.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -337,7 +350,7 @@ Counterexamples
      - Rule it led to
    * - ``DRAIN_CYCLES`` below 3
      - An ASID fence starts in the cycle a lookup with the old tag is
-       accepted. The lookup hits the old entry in cycle 1 and its response
+       accepted. The lookup hits the old entry in cycle 2 and its response
        is valid in the cycle of the acknowledge.
      - The acknowledge comes at least four cycles after the retirement or
        the last probe clear.
@@ -349,11 +362,11 @@ Counterexamples
      - A port loads a resolved tag only if it is ACTIVE and not retiring in
        that cycle.
    * - ``LOOKUPS_HOLD_TAGS``
-     - A lookup in cycle 1 or 2 carries a tag that is freed under it. Its
+     - A lookup in cycles 1 to 3 carries a tag that is freed under it. Its
        miss reaches the table and the walk reads the key of a FREE tag, in
        hardware the key of whichever context got the tag next (plan review
        R4).
-     - Lookups in cycles 1 and 2 are tag holders.
+     - Lookups in cycles 1 and 2, and a miss in cycle 3, are tag holders.
    * - ``FLUSH_SWEPT_AT_DRAIN``
      - A flush-all frees its tags in its own cycle. A lookup accepted in that
        cycle holds one of them, but the registered hold mask does not show it

@@ -105,15 +105,16 @@ var
   set_a: array [way_t] of entry_t;
   set_b: entry_t;
   s1: lookup_t;
-  s2: result_t;
+  s2: lookup_t;
   s3: result_t;
   q: array [0..QDEPTH-1] of qent_t;
   qn: 0..QDEPTH;
-  qphase: 0..1;
+  qphase: 0..3;
 
   -- scrubber
   scr_active: boolean;
   scr_next: 0..2;
+  scr_read: 0..2;
   scr_clear: 0..2;
 
   -- miss table and walk
@@ -159,6 +160,9 @@ begin
     end;
     if s2.valid then
       if s2.ltag = t then return true; end;
+    end;
+    if s3.valid & !s3.hit then
+      if s3.ltag = t then return true; end;
     end;
   end;
   for i: id_t do
@@ -270,6 +274,7 @@ startstate "reset"
   qphase := 0;
   scr_active := false;
   undefine scr_next;
+  scr_read := 0;
   scr_clear := 0;
   clear_walk();
   for t: tag_t do
@@ -327,7 +332,8 @@ var
   flush_swept: boolean;
   flush_now: boolean;
   nxt_s1: lookup_t;
-  nxt_s2: result_t;
+  nxt_s2: lookup_t;
+  nxt_s3: result_t;
   match: boolean;
   nmatch: 0..NWAY;
   hitstale: boolean;
@@ -390,10 +396,7 @@ begin
     if set_b.valid then
       if key_covered(cmd_kind, cmd_key, set_b.ekey) then set_b.stale := true; end;
     end;
-    if s2.valid & s2.hit then
-      if key_covered(cmd_kind, cmd_key, s2.ekey) then s2.stale := true; end;
-    end;
-    if s3.valid then
+    if s3.valid & s3.hit then
       if key_covered(cmd_kind, cmd_key, s3.ekey) then s3.stale := true; end;
     end;
     for j := 0 to QDEPTH-1 do
@@ -440,7 +443,7 @@ begin
   end;
 
   -- Responses seen at the port this cycle
-  if s3.valid then
+  if s3.valid & s3.hit then
     respond(s3.id, s3.key, s3.ekey, s3.stale);
   end;
 
@@ -530,10 +533,11 @@ begin
     if ret[port_tag] then port_clear := true; end;
   end;
 
-  -- Slice slot: maintenance, then the lookup, then the scrubber
+  -- Slice slot: maintenance, then the lookup, then the scrubber. A fill
+  -- asks for its write slot in its compare cycle.
   slot_taken := false;
   if qn > 0 then
-    if q[0].kind = FILL | qphase = 0 then
+    if qphase = 0 | (q[0].kind = FILL & qphase = 2) then
       slot_taken := true;
     end;
   end;
@@ -559,16 +563,20 @@ begin
     slot_taken := true;
   end;
 
-  -- Lookup cycle 1: compare against the set as read in cycle 0
-  undefine nxt_s2;
-  nxt_s2.valid := false;
-  if s1.valid then
+  -- Lookup cycle 1: the input register addresses the macros
+  nxt_s2 := s1;
+
+  -- Lookup cycle 2: compare against the set as read in cycle 1. A hit goes
+  -- to the port register, a miss to the register in front of the table.
+  undefine nxt_s3;
+  nxt_s3.valid := false;
+  if s2.valid then
     nmatch := 0;
     match := false;
-    if s1.piece = PA then
+    if s2.piece = PA then
       for w: way_t do
         if set_a[w].valid then
-          if set_a[w].ltag = s1.ltag then
+          if set_a[w].ltag = s2.ltag then
             nmatch := nmatch + 1;
             match := true;
             hitstale := set_a[w].stale;
@@ -578,7 +586,7 @@ begin
       end;
     else
       if set_b.valid then
-        if set_b.ltag = s1.ltag then
+        if set_b.ltag = s2.ltag then
           nmatch := 1;
           match := true;
           hitstale := set_b.stale;
@@ -587,36 +595,36 @@ begin
       end;
     end;
     assert nmatch <= 1 "two ways hit";
-    nxt_s2.valid := true;
-    nxt_s2.id := s1.id;
-    nxt_s2.piece := s1.piece;
-    nxt_s2.ltag := s1.ltag;
-    nxt_s2.key := s1.key;
-    nxt_s2.hit := match;
+    nxt_s3.valid := true;
+    nxt_s3.id := s2.id;
+    nxt_s3.piece := s2.piece;
+    nxt_s3.ltag := s2.ltag;
+    nxt_s3.key := s2.key;
+    nxt_s3.hit := match;
     if match then
-      nxt_s2.ekey := hitkey;
-      nxt_s2.stale := hitstale;
+      nxt_s3.ekey := hitkey;
+      nxt_s3.stale := hitstale;
     end;
   end;
 
-  -- Lookup cycle 2: a hit goes to the port register, a miss to the table
-  new_miss := s2.valid & !s2.hit;
-  if s2.valid & s2.hit then
-    s3 := s2;
-  else
-    undefine s3;
-    s3.valid := false;
-  end;
+  -- Lookup cycle 3: a miss is written into the table at the end of it
+  new_miss := s3.valid & !s3.hit;
 
   -- Scrub clear of the set read in the previous cycle (applied below)
   scr_clear_set := scr_clear;
-  scr_clear := 0;
+  scr_clear := scr_read;
+  scr_read := 0;
 
-  -- Maintenance queue head
+  -- Maintenance queue head: slot, macro read, compare, then a fill writes
+  -- in the cycle after its write slot and a probe clears at its compare
   if qn > 0 then
     e := q[0];
     if qphase = 0 then
       qphase := 1;
+    elsif qphase = 1 then
+      qphase := 2;
+    elsif e.kind = FILL & qphase = 2 then
+      qphase := 3;
     elsif e.kind = FILL then
       if active[e.ltag] then
         assert map[e.ltag].key = e.ekey "entry written under a reused tag";
@@ -695,7 +703,7 @@ begin
   end;
   if scr_active then
     if !slot_taken & scr_next < 2 then
-      scr_clear := scr_next + 1;
+      scr_read := scr_next + 1;
       scr_next := scr_next + 1;
       slot_taken := true;
     end;
@@ -828,12 +836,12 @@ begin
     end;
   end;
 
-  -- New miss written at the end of cycle 2
+  -- New miss written at the end of cycle 3
   if new_miss then
-    miss[s2.id].state := WAITING;
-    miss[s2.id].piece := s2.piece;
-    miss[s2.id].ltag := s2.ltag;
-    miss[s2.id].key := s2.key;
+    miss[s3.id].state := WAITING;
+    miss[s3.id].piece := s3.piece;
+    miss[s3.id].ltag := s3.ltag;
+    miss[s3.id].key := s3.key;
   end;
 
   -- Engine: probe into the maintenance queue behind queued fills
@@ -884,6 +892,7 @@ begin
   -- Pipeline registers
   s1 := nxt_s1;
   s2 := nxt_s2;
+  s3 := nxt_s3;
 end;
 end;
 
