@@ -209,8 +209,8 @@ every other slot, lookups round-robin among the cores, and an ordinary scrub
 in an idle slot. A core port raises ``lk_valid`` only when it can take the
 lookup: it has a tag for the context, no fence outstanding, and a free
 response slot three cycles later. Walk and fence answers wait for a cycle that
-no lookup owns, and a waiting answer holds off the port's next request for a
-cycle when both slots in flight are taken. A walk answer counts as waiting
+no lookup owns, whether that lookup hits or misses, and a waiting answer holds
+off the port's next request for a cycle when both slots in flight are taken. A walk answer counts as waiting
 from the miss table's response register, even in the cycle a restart mark
 withdraws it.
 
@@ -589,10 +589,9 @@ add. The paths we watch are these:
   superpage compare of 32 entries has the cycle to itself.
 - Cycle 2 of a lookup. Macro clock-to-output, eight 28-bit tag compares, the
   8:1 select and the wire to the core port's response register share the
-  cycle. The core port also decides in this cycle, from ``res_hit``, whether
-  a walk or fence answer may take the response slot, and that decision
-  reaches ``wr_ack`` in the miss table. It is the path to watch after
-  placement.
+  cycle. The port gives a walk or fence answer only a slot that no lookup
+  owns, so ``res_hit`` ends at the response register and never reaches
+  ``wr_ack`` in the miss table. The slot of a lookup that misses stays empty.
 - The walk caches. A 64-entry CAM compare and a priority pick of the deepest
   level fit one cycle. Insertion is registered.
 - The engine. Covered tags are computed a cycle before the start from

@@ -380,10 +380,12 @@ module abt_core_port #(
     s2_addr_reg <= s1_addr_reg;
   end
 
-  // cycle 2 pick
+  // Cycle 2 pick. A walk or fence answer takes only a slot that no lookup
+  // owns, hit or miss, because res_hit arrives late from the macros and must
+  // not reach wr_ack in the miss table.
   wire s2_hit = s2_valid_reg && s2_slice_reg && res_valid && res_hit;
   wire s2_local = s2_valid_reg && !s2_slice_reg;
-  wire slot_free = !s2_hit && !s2_local;
+  wire slot_free = !s2_valid_reg;
   wire fence_rsp = slot_free && fence_done_reg;
   wire walk_rsp = slot_free && !fence_done_reg && wr_valid && rst_n;
 

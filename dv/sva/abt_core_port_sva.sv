@@ -149,10 +149,12 @@ module abt_core_port_sva #(
   assert property (wr_valid |-> wr_pending);
   a_walk_ack_valid :
   assert property (wr_ack |-> wr_valid);
+  // A restart mark may withdraw a waiting answer (the miss table's checker
+  // allows only that), so the port sees either the same answer or none.
   a_walk_hold :
-  assert property (wr_valid && !wr_ack |=> wr_valid && $stable({wr_id, wr_vpn}));
+  assert property (wr_valid && !wr_ack |=> !wr_valid || $stable({wr_id, wr_vpn}));
   a_walk_progress :
-  assert property (wr_valid |-> ##[0:3] wr_ack);
+  assert property (wr_valid |-> ##[0:3] (wr_ack || !wr_valid));
   a_walk_rsp :
   assert property (wr_ack |=> m_rsp_valid && !m_rsp_hit && m_rsp_id == walk_id_d1);
 
