@@ -188,3 +188,113 @@ architecture document and the Aberlour-TLB interface specification.
        three-cycle answer owns. A withdrawn answer costs one lookup slot.
      - ``tb-inval_on_leaf_return``, ``tb-hit_latency``, checker assertions
        ``a_walk_stall`` and ``a_walk_pending``
+   * - R19
+     - An SFENCE.VMA by address for page X starts in cycle 12. A walk for X
+       under tag 4 that read the old leaf PTE reports in cycle 12, so it is
+       not marked, and its fill joins the maintenance queue of its slice
+       behind an earlier fill. The fill of X gets its read slot in cycle 15,
+       reads in 16, compares and takes its write slot in 17 and writes in 18.
+       The probe, queued in 14, asks in 16. Nothing holds a queue entry back
+       while the head waits between its two slots, and maintenance goes
+       first, so the probe takes slot 16, reads the set in 17 and compares
+       in 18 against the old contents, while the write of X lands in 18. The
+       probe clears nothing, and a lookup of X accepted after the fence
+       response hits the old PPN.
+     - High
+     - After a fill, the queue gives its next operation a slot no earlier
+       than the fill's write cycle, so a probe or fill reads the set or the
+       superpage array only after every earlier fill to it has landed.
+       Lookups and the scrubber may still use the slot between a fill's
+       read and write slots. The shootdown budget already counts
+       queued fills one after another and is unchanged.
+     - ``test-slice`` (a probe queued behind a fill to the same set, and two
+       fills to one set back to back), ``tb-inval_on_leaf_return``, and a
+       slice checker assertion that the queue asks for no slot between a
+       fill's read and write slots
+   * - R20
+     - Core 0 has lookups accepted in cycles 10 and 11 and presents another
+       in 12, while a walk answer for core 0 waits. The lookup of cycle 10
+       misses, so cycle 13 carries no three-cycle answer. The design holds
+       ``s_core_req_ready`` low in 12, because both slots in flight are
+       owned by lookups, and sends the answer in 15. The interface
+       specification lets walk answers take any cycle that no three-cycle
+       answer owns and lists ready low only when both slots in flight are
+       taken, so a monitor written from it flags the low ready in 12.
+     - Low
+     - The interface specification states that walk and fence answers take
+       only cycles that no lookup accepted three cycles earlier owns,
+       whether that lookup hits or misses, and that a lookup is held off
+       when a walk or fence answer waits and lookups were accepted in both
+       of the two cycles before.
+     - ``tb-hit_latency`` with every other lookup missing while walk answers
+       wait, and a ready check in the core request monitor
+   * - R21
+     - R4 on the registered lookup pipeline. A lookup under tag 7 is
+       accepted in cycle 11, the start cycle of a flush-all, misses in cycle
+       13 against the cleared valid bits, waits in the miss register in 14
+       and is in the miss table from 15. R4 names slice cycles 0 to 2 as
+       holders, so in cycle 14, after the flush has reached its drain step,
+       nothing it lists holds tag 7. The tag can be freed and handed to
+       another context, and the miss then walks under that context's roots.
+     - High
+     - R4 now reads: the core port register holds the tag of a lookup in
+       cycle 0, the slice holds it in cycles 1 and 2, and the miss register
+       holds a miss in cycle 3 until the miss table entry takes over. A
+       flush-all counts as a finished sweep only at its drain step. The
+       architecture document already lists these holders.
+     - ``tb-flush_on_back_to_back_lookups`` (a lookup accepted in the start
+       cycle that misses) and the pipeline Murphi model
+   * - R22
+     - R9 on the registered lookup pipeline. R9 moves the 8:1 select to
+       cycle 1, but the macro address is now driven in cycle 1 and the data
+       only comes out in cycle 2. Two lookups to one slice accepted in
+       cycles 10 and 11 drive their addresses in 11 and 12, and the first
+       lookup's set shows at the macro outputs in 12 only.
+     - High
+     - R9 now reads: the tag compare and the 8:1 select finish in cycle 2,
+       the one cycle in which the macro shows the lookup's own set, and the
+       result is registered only in the core port's response register.
+     - ``test-slice`` (back-to-back lookups to different sets) and ``tb-
+       hit_latency``
+
+The lookup pipeline change was also worked through these cases, which held:
+lookups in every cycle from two before to two after a fill write, a probe
+clear, a scrub read and clear, a retirement and a flush-all, a lookup that
+misses two cycles before its walk's fill is written and attaches through the
+miss register, and the drain after the last ``prb_done``. The last lookup
+that can still hit a covered entry responds by the cycle in which the command
+completes, and after a retirement that is the lookup accepted in the scope
+cycle, which responds at *s* + 4. Note that cycle 2 now carries the wire back
+to the core port's response register after the macro output and the tag
+compare, over the distance that cycle 0 needs a whole register stage for. The
+plan gives no delay for that path, so it was not recomputed and rests on the
+synthesis and timing runs.
+
+The retire decision change was reviewed by working these cases: a split
+reported in the cycle before the start, in the start cycle, in the scope
+cycle and in the cycle after it, and a tag handed out in the start cycle. No
+fault was found. A report in the start cycle is counted directly, a covered
+walk that finishes in the scope cycle is held back by its mark, and any later
+report comes from a restarted walk. Note that a report in the cycle before
+the start is counted only through the map's split flag as it stands in the
+start cycle, because the early copy of the covered tags is one cycle older.
+
+The core port stall change was reviewed by working these cases: a walk answer
+withdrawn in the scope cycle while lookups own both slots in flight, the same
+with one slot free, and a hit accepted in the scope cycle whose slot the
+answer must not take. No fault was found. A withdrawn answer costs at most one
+lookup slot, and the next answer leaves two cycles later in the slot that the
+stall freed.
+
+The budgets were recomputed from the two documents. A hit responds in cycle
+*t* + 3. A warm nested miss responds in cycle 163 with no other traffic and by
+165 when both response slots in flight are taken, counting the miss table's
+response register as a step of its own, so it stays within 166. An address
+command with four fills ahead completes in cycle 25 by the budget table, or 21
+when each fill's write cycle also serves the next slot, and its fence response
+falls well inside 40 cycles. A retiring command and a flush-all complete at
+*s* + 4. The sweep times of 130 and 258 cycles hold if the first scrub slot
+is *s* + 1 and ``sweep_done`` rises with the last ``scr_done``, with one cycle
+of phase for the urgent sweep. The plan states neither point, and one more
+cycle on either gives 131 and 259. This review used only the architecture
+document and the interface specification, and no test or run was made for it.
