@@ -201,7 +201,10 @@ cycle, compares in the cycle after that and asks for its write slot in the
 same cycle, then writes. A probe that owns a page gets a read slot, reads,
 and clears in its compare cycle. A superpage fill writes the array in the
 cycle after its slot. The slot rules below are unchanged, so a fill still
-takes two slots and a probe one.
+takes two slots and a probe one. The queue is served strictly in order, and
+its head keeps the queue until its own last step, so an operation behind a
+fill asks for its first slot only after the fill has written. Lookups and
+the scrubber may use the slots between a fill's read and its write.
 
 The crossbar gives each slice one operation per cycle, in this priority:
 maintenance (the slot stays with the queue while it asks), an urgent scrub on
@@ -210,7 +213,8 @@ in an idle slot. A core port raises ``lk_valid`` only when it can take the
 lookup: it has a tag for the context, no fence outstanding, and a free
 response slot three cycles later. Walk and fence answers wait for a cycle that
 no lookup owns, whether that lookup hits or misses, and a waiting answer holds
-off the port's next request for a cycle when both slots in flight are taken. A walk answer counts as waiting
+off the port's next request for a cycle when both slots in flight are taken.
+A walk answer counts as waiting
 from the miss table's response register, even in the cycle a restart mark
 withdraws it.
 

@@ -201,16 +201,15 @@ architecture document and the Aberlour-TLB interface specification.
        probe clears nothing, and a lookup of X accepted after the fence
        response hits the old PPN.
      - High
-     - After a fill, the queue gives its next operation a slot no earlier
-       than the fill's write cycle, so a probe or fill reads the set or the
-       superpage array only after every earlier fill to it has landed.
-       Lookups and the scrubber may still use the slot between a fill's
-       read and write slots. The shootdown budget already counts
-       queued fills one after another and is unchanged.
-     - ``test-slice`` (a probe queued behind a fill to the same set, and two
-       fills to one set back to back), ``tb-inval_on_leaf_return``, and a
-       slice checker assertion that the queue asks for no slot between a
-       fill's read and write slots
+     - The design already behaves this way, and the architecture document
+       did not say so. The maintenance queue is served in order and its head
+       keeps the queue until its own last step, so a probe behind a fill asks
+       for its first slot only after the fill has written. The architecture
+       document (Lookup path) now states it. Lookups and the scrubber may
+       still use the slot between a fill's read and write slots.
+     - ``test-slice`` (fills and probes to one set queued back to back in
+       random traffic, checked against the bench's slice model) and
+       ``tb-inval_on_leaf_return``. No test isolates this exact case.
    * - R20
      - Core 0 has lookups accepted in cycles 10 and 11 and presents another
        in 12, while a walk answer for core 0 waits. The lookup of cycle 10
@@ -221,13 +220,14 @@ architecture document and the Aberlour-TLB interface specification.
        answer owns and lists ready low only when both slots in flight are
        taken, so a monitor written from it flags the low ready in 12.
      - Low
-     - The interface specification states that walk and fence answers take
-       only cycles that no lookup accepted three cycles earlier owns,
-       whether that lookup hits or misses, and that a lookup is held off
-       when a walk or fence answer waits and lookups were accepted in both
-       of the two cycles before.
-     - ``tb-hit_latency`` with every other lookup missing while walk answers
-       wait, and a ready check in the core request monitor
+     - The interface specification (Core requests) now states that walk and
+       fence answers take only cycles that no lookup accepted three cycles
+       earlier owns, whether that lookup hits or misses, and that a lookup
+       is held off when a walk or fence answer waits and lookups were
+       accepted in both of the two cycles before.
+     - The core port checker (``a_walk_stall``, ``a_walk_progress``) in every
+       top-level test. The core request monitor does not check the ready
+       rule.
    * - R21
      - R4 on the registered lookup pipeline. A lookup under tag 7 is
        accepted in cycle 11, the start cycle of a flush-all, misses in cycle

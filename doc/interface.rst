@@ -507,8 +507,13 @@ The block holds ``s_core_req_ready`` low in these cases only:
   tag is resolved again, and while no tag is free this waits for a scrubber
   sweep)
 - for a lookup in a cycle in which a walk or fence response is waiting and
-  both response slots already in flight are taken (a walk response that an
-  invalidation withdraws in that cycle counts as waiting)
+  the core had lookups accepted in both of the two cycles before (a walk
+  response that an invalidation withdraws in that cycle counts as waiting)
+
+Walk and fence responses use only cycles that no lookup owns. A lookup
+accepted in cycle N owns cycle N + 3, whether it hits or misses, so a walk
+or fence response is never sent in the cycle after a miss's slot would have
+carried a hit.
 
 A context write is accepted whenever the core has no fence outstanding.
 
