@@ -10,7 +10,7 @@ import subprocess
 import sys
 
 TARGET = 90.0
-COVER_SOURCE = "dv/sva/abt_cover_points.sv"
+COVER_SOURCES = ("dv/sva/abt_cover_points.sv", "dv/tb/abt_tb_cover.sv")
 FILE_LIST = "rtl/abt.f"
 
 # Arms of if, case and ?: statements
@@ -159,10 +159,11 @@ def main():
     for fields, count in read_points(args.merged):
         kind = fields.get("t")
         if kind == "user":
-            if os.path.relpath(fields.get("f", "")) == COVER_SOURCE:
+            source = os.path.relpath(fields.get("f", ""))
+            if source in COVER_SOURCES:
                 name = fields.get("o", "").split(".")[-1]
                 covers[name] += count
-                cover_lines[name] = int(fields["l"])
+                cover_lines[name] = (source, int(fields["l"]))
             continue
         source = os.path.relpath(fields.get("f", ""))
         if not re.fullmatch(r"rtl/[^/]+\.v", source) or kind not in ("line", "branch"):
@@ -193,7 +194,7 @@ def main():
                 line_hits[source][number] = line_hits[source].get(number, False) or count > 0
         if arm in BRANCH_KINDS and not excluded(source, spans[key] or [line]):
             branch_hits[source][key] = count > 0
-    excluded_covers = sorted(name for name in covers if excluded(COVER_SOURCE, [cover_lines[name]]))
+    excluded_covers = sorted(name for name in covers if excluded(cover_lines[name][0], [cover_lines[name][1]]))
     for index, exclusion in enumerate(exclusions):
         if index not in used:
             problems.append(f"exclusion matches no point: {exclusion[0]}:{exclusion[1]}")
@@ -242,8 +243,9 @@ def main():
     for name in missed_covers:
         print(f"  not hit: {name}")
 
-    for name in sorted(declared_covers(COVER_SOURCE) - set(covers)):
-        problems.append(f"cover point {name} is not in the data")
+    for source in COVER_SOURCES:
+        for name in sorted(declared_covers(source) - set(covers)):
+            problems.append(f"cover point {name} of {source} is not in the data")
     if missed_covers:
         misses.append(f"{len(missed_covers)} cover points not hit")
     if line_total < TARGET:

@@ -65,6 +65,7 @@ class abt_env;
 
   task start();
     vif.rst_n = 0;
+    vif.probe_on = 0;
     in_reset = 1;
     reset_left = 8;
     check_outputs = 0;

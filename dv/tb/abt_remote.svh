@@ -56,6 +56,15 @@ class abt_remote;
   bit block_run;
   bit block_sync_seen;
 
+  // Own reset with its length, and the block's flit in the first cycle after it
+  int reset_left;
+  longint reset_over = -1;
+  bit offer_waiting;
+  int first_cycle_offers;
+  int first_cycle_takes;
+  int resent;
+  int received_high;
+
   int received;
   int sent_count;
   int acked_count;
@@ -133,10 +142,17 @@ class abt_remote;
     restarts++;
   endfunction
 
+  // A reset of some cycles, in which this side neither takes nor sends anything
+  function void begin_reset(int cycles);
+    restart();
+    reset_left = cycles;
+  endfunction
+
   // The block was reset: what it had sent is gone, and it drops our flits until it runs again
   function void block_reset();
     link_acked = 0;
     link_received = 0;
+    received_high = 0;
     block_outstanding = 0;
     block_run = 0;
     block_sync_seen = 0;
@@ -156,6 +172,17 @@ class abt_remote;
   endfunction
 
   function void drive(bit block_in_reset, longint now);
+    if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) reset_over = now + 1;
+      vif.rx_ack_valid = 0;
+      vif.rx_ack_tag = 0;
+      vif.rx_valid = 0;
+      vif.rx_data = 0;
+      vif.tx_ready = 0;
+      return;
+    end
+
     // Acknowledges owed to the block
     vif.rx_ack_valid = 0;
     vif.rx_ack_tag = 2'($urandom);
@@ -231,6 +258,13 @@ class abt_remote;
       if (check_outputs && (vif.tx_valid || vif.tx_ack_valid)) model.error("link output valid while the block is in reset");
       return;
     end
+
+    // The block holds a flit it offered across our reset
+    if (now == reset_over) begin
+      if (vif.tx_valid) first_cycle_offers++;
+      if (vif.tx_valid && vif.tx_ready) first_cycle_takes++;
+    end
+    offer_waiting = vif.tx_valid && !vif.tx_ready;
 
     // Our flit taken by the block
     if (tx_busy && vif.rx_ready) begin
@@ -320,12 +354,14 @@ class abt_remote;
               abt_cmd_t c = decode(header, f);
               owed_t o;
               received++;
+              if (link_received < received_high) resent++;
               if (link_received >= model.global_link.size())
                 model.error($sformatf("link command %s with no global command pushed", cmd_str(c)));
               else if (!abt_model::same_broadcast(model.global_link[link_received], c))
                 model.error($sformatf("link command %s, expected %s", cmd_str(c),
                                       cmd_str(model.global_link[link_received])));
               link_received++;
+              if (link_received > received_high) received_high = link_received;
               block_outstanding++;
               if (block_outstanding > `ABT_LINK_MAX_OUT)
                 model.error($sformatf("block has %0d link commands outstanding", block_outstanding));

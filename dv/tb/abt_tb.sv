@@ -113,6 +113,8 @@ module abt_tb #(
     end
   end
 
+  abt_tb_cover u_cover (.tbif(tbif));
+
   abt_env env;
 
   initial begin

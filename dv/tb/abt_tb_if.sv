@@ -100,4 +100,9 @@ interface abt_tb_if (
 
   // Walk contexts between walk start and walk done
   logic [`ABT_NCTX-1:0] walking;
+
+  // Swept lookup of the start-cycle test, set by the test for the cover points
+  logic probe_on;
+  logic [2:0] probe_core;
+  logic [2:0] probe_id;
 endinterface

@@ -22,5 +22,6 @@ package abt_tb_pkg;
   `include "abt_tests_tags.svh"
   `include "abt_tests_window.svh"
   `include "abt_tests_gaps.svh"
+  `include "abt_tests_start.svh"
   `include "abt_tests.svh"
 endpackage

@@ -1540,6 +1540,8 @@ class abt_tests;
       "waiting_miss_after_asid_fence": abt_tests_gaps::waiting_miss_after_asid_fence(env);
       "link_ack_against_sync": abt_tests_gaps::link_ack_against_sync(env);
       "link_staggered_resets": abt_tests_gaps::link_staggered_resets(env);
+      "hit_at_engine_start": abt_tests_start::hit_at_engine_start(env);
+      "random_remote_resets": abt_tests_start::random_remote_resets(env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

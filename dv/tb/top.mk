@@ -4,7 +4,7 @@ TB_DIR := dv/tb
 TB_BUILDS := default nog nolink min
 TB_RTL := $(filter %.v,$(shell cat rtl/abt.f))
 TB_SVA := $(sort $(wildcard dv/sva/*.sv))
-TB_SRCS := $(TB_DIR)/abt_tb_if.sv $(TB_DIR)/abt_tb_pkg.sv $(TB_DIR)/abt_tb.sv
+TB_SRCS := $(TB_DIR)/abt_tb_if.sv $(TB_DIR)/abt_tb_pkg.sv $(TB_DIR)/abt_tb_cover.sv $(TB_DIR)/abt_tb.sv
 TB_DEPS := $(TB_RTL) rtl/abt_defs.vh $(TB_SVA) $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.c) \
   $(wildcard dv/model/*.svh) $(wildcard sw/include/*.h)
 TB_VFLAGS := $(VL_EXE) --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
@@ -125,6 +125,8 @@ $(eval $(call tb_test,alloc_at_fence_start,default,701))
 $(eval $(call tb_test,waiting_miss_after_asid_fence,default,701))
 $(eval $(call tb_test,link_ack_against_sync,default,702))
 $(eval $(call tb_test,link_staggered_resets,default,703))
+$(eval $(call tb_test,hit_at_engine_start,default,801))
+$(eval $(call tb_test,random_remote_resets,default,802))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
