@@ -162,3 +162,27 @@ architecture document and the Aberlour-TLB interface specification.
        tag is RETIRED or being evicted, so the port evicts again.
      - ``test-ltag_map``, the stall-bound proof of the tag-map formal job and
        ``tb-tag_exhaustion``
+   * - R17
+     - No test places a hit in the engine start cycle. A lookup to a covered
+       entry accepted in the cycle a command starts, or just before or after
+       it, could hit and answer after the acknowledge, or a lookup after the
+       acknowledge could still hit, and no test would see it, because the
+       random tests land there only by chance.
+     - Medium
+     - No design change. A directed test accepts a lookup to a covered page
+       at every offset from three cycles before the start to three after,
+       for a VA fence, an ASID fence and a global command, and checks each
+       hit against the acknowledge. Testbench cover points count a hit at
+       each offset.
+     - ``tb-hit_at_engine_start`` and the ``c_start_hit_*`` cover points
+   * - R18
+     - No random test resets the remote cluster. A reset of the link partner
+       with commands outstanding both ways and a flit waiting could lose or
+       repeat a command, or leave the link unsynchronized, and only directed
+       tests reset the partner, each at a few chosen points.
+     - Medium
+     - No design change. A random test resets the remote cluster three times
+       in mid-traffic, each time with commands outstanding both ways, and
+       checks the restart of the interface specification (Cross-cluster
+       link, Restart) and a flit taken in the first cycle after each reset.
+     - ``tb-random_remote_resets``

@@ -268,6 +268,18 @@ Corner cases of the requirements
        changes before each fence, and a third core holds the old
        translation. The model checks every lookup, and the engine checker
        counts the starts that caught a new tag (``shootdown_window_starts``).
+   * - ``hit_at_engine_start``
+     - Core 2 holds a host page, the page is remapped, and a command covers
+       it: a VA fence and an ASID fence from core 0, then a global command by
+       VA. A lookup of the page from core 2 is presented at every offset from
+       three cycles before the command's start to three after it (the start
+       is the fence handshake or the dequeue), with the page warmed again
+       before each offset. Every answer must be legal, a hit must answer no
+       later than the acknowledge, and lookups from cores 2 and 3 accepted
+       after the acknowledge must miss. A lookup presented at an offset can
+       be held there with ready low (Core requests in the interface
+       specification), and the test prints for each command the offsets that
+       hit, missed or were held.
    * - ``pte_checks``
      - Each check of the PTE check table alone, in each stage, with the
        expected fault kind. This includes misaligned leaves at levels 1 to 3
@@ -340,6 +352,19 @@ Reset tests
      - The block and the remote cluster reset 20 to 900 cycles apart, in
        both orders, under traffic. Both sides reach synced and every command
        is acknowledged.
+   * - ``random_remote_resets``
+     - The random traffic of ``random_nested`` with global and remote
+       commands, and three resets of the remote cluster, one to eight cycles
+       long. Before each reset the remote cluster holds its acknowledges and
+       its ready and sends one command, so the reset begins with commands
+       outstanding both ways and a block flit waiting for ready. The block
+       must hold that flit through
+       the reset, and the remote cluster takes it in the first cycle after.
+       After the ``SYNC`` exchange the block must send again the commands the
+       remote cluster had not acknowledged, in order and with their tags.
+       Every remote command the block took must be broadcast and acknowledged
+       once, and every global command must complete and be counted in
+       ``DONE_COUNT``.
    * - ``reset_one_cycle``
      - A one-cycle reset pulse in mid-traffic
    * - ``reset_outputs_low``
@@ -407,8 +432,9 @@ set that overflows the TLB, context switches, local fences, PTE edits followed
 by shootdowns, global commands and remote commands. Memory latency is 150
 cycles with random AR and R backpressure, and the link partner applies random
 backpressure and acknowledge delay. Each random test runs on one to three
-fixed seeds (three for ``random_nested``, two for ``random_single``), and
-``random_resets`` adds resets of the block in mid-traffic.
+fixed seeds (three for ``random_nested``, two for ``random_single``).
+``random_resets`` adds resets of the block in mid-traffic, and
+``random_remote_resets`` resets of the remote cluster.
 The full-load random test also measures the hit latency and the shootdown
 bounds.
 
@@ -437,6 +463,15 @@ These cover points must each be hit:
   with half a command received, a resend, and an acknowledge dropped before
   ``SYNC_ACK``
 - every register access kind (read, write, W1C, SLVERR)
+- a hit of a lookup to a covered page accepted at each offset from three
+  cycles before an engine start to three after it (``c_start_hit_before_3``
+  to ``c_start_hit_after_3``)
+
+The last group is testbench cover points in ``dv/tb/abt_tb_cover.sv``. They
+see the ports only and count the hits of the lookup that
+``hit_at_engine_start`` marks, against fence handshakes, dequeues of the
+global queue and inbound address flits. The report counts them with the
+RTL's cover points.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -555,6 +590,12 @@ walk does not hand over its result. ``split_in_scope_cycle`` and
 ``split_scope_cycle_sweep`` sweep fences across that cycle and check that no
 stale piece survives.
 
+The seven ``c_start_hit_*`` cover points came after that run and have not
+been through a coverage pass yet. The figures of ``hit_at_engine_start``
+show the swept lookup hitting at every offset up to the second after the
+start (the first, for the ASID fence), and held with ready low after that
+(see the exclusions below).
+
 Lines, arms and cover points that cannot be reached are excluded in
 ``dv/coverage/exclusions.txt``, each with its reason:
 
@@ -573,6 +614,10 @@ Lines, arms and cover points that cannot be reached are excluded in
    * - Cover point ``c_retire_split_in_scope``
      - A walk under a covered tag is marked in the scope cycle and does not
        report its split flag in that cycle.
+   * - Cover point ``c_start_hit_after_3``
+     - A lookup to a covered page presented in the third cycle after an
+       engine start is held with ready low and misses after its accept, for
+       every command kind of ``hit_at_engine_start``.
 
 Formal properties
 -----------------
