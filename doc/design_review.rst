@@ -185,4 +185,5 @@ architecture document and the Aberlour-TLB interface specification.
        in mid-traffic, each time with commands outstanding both ways, and
        checks the restart of the interface specification (Cross-cluster
        link, Restart) and a flit taken in the first cycle after each reset.
-     - ``tb-random_remote_resets``
+     - ``tb-random_remote_resets``, listed as failing in the known issues
+       because its traffic outruns the testbench watchdog
