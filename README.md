@@ -122,7 +122,7 @@ None of the items below is a known data corruption or hang of the block.
 | verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
-| failing test | `tb-random_remote_resets` | The test's traffic does not finish within the testbench's 400,000-cycle watchdog (2,294 of about 3,200 responses, core 0 with 8 lookups outstanding, 36,689 memory reads at one per 11 cycles, longest miss 34,008 cycles). No checker or model check failed before it. All three remote resets happened with commands outstanding both ways, and the link synchronized again after each, but the checks at the end of the test (the flit in the first cycle after each reset, the resends, `DONE_COUNT`) did not run. The same seed on the traffic of `tb-random_nested` alone passes but runs several times longer than seed 7, so the test is sized too long for the watchdog rather than shown to hang. |
+| failing test | `tb-random_remote_resets` | The test's traffic does not finish within the testbench's 400,000-cycle watchdog (2,294 of about 3,200 responses, core 0 with 8 lookups outstanding, 36,689 memory reads at one per 11 cycles, longest miss 34,008 cycles). No checker or model check failed before it. All three remote resets happened with commands outstanding both ways, and the link synchronized again after each, but the checks at the end of the test (the flit in the first cycle after each reset, the resends, `DONE_COUNT`) did not run. Run with the watchdog at 1,000,000 cycles (`+MAX_CYCLES=1000000`, the limit `tb-shootdown_bound_full_load` sets), the same test passes in 543,282 cycles with every check: three resets in traffic, the held flit taken in the first cycle after each, three commands sent again and 96 remote commands acknowledged. The test is sized too long for the default watchdog, and the block is not shown to hang. |
 | verification limit | engine start cycle | `tb-hit_at_engine_start` presents a lookup to a covered page from another core in every cycle from three before the start of a VA fence, an ASID fence and a global command by VA to three after it. Every such lookup accepted up to the second cycle after the start (the first, for the ASID fence) hit and answered no later than the acknowledge. A lookup presented later is held with ready low and misses, so no hit is accepted in the third cycle after a start and the cover point `c_start_hit_after_3` is excluded. Remote commands and VS-stage and G-stage commands are not swept this way. |
 | testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
 | testbench | Verilator 5.052 | `$past()`, `$stable()` and `$rose()` of a net declared inside a generate loop give wrong values for every index but 0, and a property of the form `a ##1 b \|-> x \|\| y` is never checked. Every checker was read for both, and four assertions now compare against registered copies (among them `abt_xbar_sva` `a_scr_urgent`, which had never been checked). A local variable set after `fork ... join_none` is not seen by the forked loops, so the testbench uses static members there. |
