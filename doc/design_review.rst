@@ -185,7 +185,7 @@ architecture document and the Aberlour-TLB interface specification.
      - High
      - Only the stall uses ``wr_pending``. The response is sent on
        ``wr_valid``, which the mark withdraws, and only in a slot that no
-       three-cycle answer owns. A withdrawn answer costs one lookup slot.
+       lookup owns. A withdrawn answer costs one lookup slot.
      - ``tb-inval_on_leaf_return``, ``tb-hit_latency``, checker assertions
        ``a_walk_stall`` and ``a_walk_pending``
    * - R19
@@ -256,6 +256,31 @@ architecture document and the Aberlour-TLB interface specification.
        result is registered only in the core port's response register.
      - ``test-slice`` (back-to-back lookups to different sets) and ``tb-
        hit_latency``
+   * - R23
+     - No test places a hit in the engine start cycle. A lookup to a covered
+       entry accepted in the cycle a command starts, or just before or after
+       it, could hit and answer after the acknowledge, or a lookup after the
+       acknowledge could still hit, and no test would see it, because the
+       random tests land there only by chance.
+     - Medium
+     - No design change. A directed test accepts a lookup to a covered page
+       at every offset from three cycles before the start to three after,
+       for a VA fence, an ASID fence and a global command, and checks each
+       hit against the acknowledge. Testbench cover points count a hit at
+       each offset.
+     - ``tb-hit_at_engine_start`` and the ``c_start_hit_*`` cover points
+   * - R24
+     - No random test resets the remote cluster. A reset of the link partner
+       with commands outstanding both ways and a flit waiting could lose or
+       repeat a command, or leave the link unsynchronized, and only directed
+       tests reset the partner, each at a few chosen points.
+     - Medium
+     - No design change. A random test resets the remote cluster three times
+       in mid-traffic, each time with commands outstanding both ways, and
+       checks the restart of the interface specification (Cross-cluster
+       link, Restart) and a flit taken in the first cycle after each reset.
+     - ``tb-random_remote_resets``, listed as failing in the known issues
+       because its traffic outruns the testbench watchdog
 
 The lookup pipeline change was also worked through these cases, which held:
 lookups in every cycle from two before to two after a fill write, a probe
