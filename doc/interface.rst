@@ -1370,7 +1370,11 @@ puts it in DRAIN.
    also moves the side to RUN, because a peer that sends ``SYNC`` has just
    left reset and owes nothing. A ``SYNC_ACK`` that still arrives for that
    ``SYNC`` later is consumed in RUN.
-3. RUN. A side that receives ``SYNC`` drops a half-received command,
+3. RUN. A command is accepted when the engine takes it, and its address
+   flit is held on the link until then. A peer that is reset drops the flit
+   it was offering, so a command that was waiting for the engine leaves
+   without an acknowledge, and the engine picks another source. A side
+   that receives ``SYNC`` drops a half-received command,
    finishes the remote command it is applying and pulses its acknowledge,
    finishes sending the command whose header is already out, and then sends
    ``SYNC_ACK``. After it, the side sends again every command that the peer

@@ -59,9 +59,11 @@ module abt_xlink_sva #(
   assert property (@(posedge clk) disable iff (1'b0)
       !rst_n |-> !m_xlink_valid && !m_xlink_ack_valid && !lr_valid && !ls_acked);
 
-  // engine side handshakes
+  // Engine side handshakes. The remote cluster is reset on its own and drops
+  // a flit it was offering, and the waiting command goes with it. That is
+  // the only way a command may leave without its take.
   a_lr_stable :
-  assert property (lr_valid && !lr_ready |=> lr_valid && $stable(lr_cmd));
+  assert property (lr_valid && !lr_ready |=> (lr_valid && $stable(lr_cmd)) || !s_xlink_valid);
 
   generate
     if (XLINK_EN != 0) begin : g_link
