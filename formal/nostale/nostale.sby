@@ -46,7 +46,7 @@ cover2: smtbmc boolector
 [script]
 walks: read_slang -F nostale_sizes.f -G CHECK_ANSWERS=0 -G CHECK_RESPONSES=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
 answers: read_slang -F nostale_sizes.f -G CHECK_RESPONSES=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
-responses: read_slang -F nostale_sizes.f -G MISS_TABLE=0 -G CHECK_ANSWERS=0 -G CHECK_LEMMAS=1 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
+responses: read_slang -F nostale_sizes.f -G MISS_TABLE=0 -G CHECK_ANSWERS=0 -G CHECK_LEMMAS=2 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
 bmc: read_slang -F nostale_sizes.f -G ANY_RESET=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
 cover: read_slang -F nostale_sizes.f -G ANY_RESET=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv
 walks2: read_slang -F nostale_sizes2.f -G CHECK_ANSWERS=0 -G CHECK_RESPONSES=0 --top nostale_formal abt_rr_arbiter.v abt_ltag_lru.v abt_ltag_map.v abt_scrubber.v abt_shootdown.v abt_sram_1rw.v abt_slice_array.v abt_superpage.v abt_slice.v abt_xbar.v abt_core_port.v abt_miss_age.v abt_miss_table.v nostale_formal.sv

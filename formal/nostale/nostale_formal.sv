@@ -16,11 +16,12 @@ module nostale_formal #(
     // one-entry buffer starts a walk for a slice miss, and nothing answers.
     parameter integer MISS_TABLE = 1,
     // properties checked: walk results, miss-table answers, core responses
+    parameter integer CHECK_WALKS = 1,
     parameter integer CHECK_ANSWERS = 1,
     parameter integer CHECK_RESPONSES = 1,
     // 1: reset may come at any time, 0: only in the first cycle
     parameter integer ANY_RESET = 1,
-    // helper invariants for the response property
+    // helper invariants: 1 the life of a tag, 2 also the marks
     parameter integer CHECK_LEMMAS = 0
 ) (
     input wire clk,
@@ -857,7 +858,7 @@ module nostale_formal #(
       // from the scope cycle on, no walk and no miss-table answer carries
       // data read before it
       if (scoped) begin
-        assert (!(wd_valid && marked(wd_xlate)));
+        if (CHECK_WALKS != 0) assert (!(wd_valid && marked(wd_xlate)));
         for (i = 0; i < NCORE; i = i + 1) begin
           if (CHECK_ANSWERS != 0) begin
             assert (!(wr_valid[i] && wr_ack[i] && marked(wr_xlate[i*XL_W+:XL_W])));
@@ -875,19 +876,30 @@ module nostale_formal #(
     end
   end
 
-  // Helper invariants. Every holder of a tag holds a tag that is not FREE,
-  // and so is every valid entry. A marked entry or queued fill is covered by
-  // the tracked command under its tag's present key, and once the command
-  // has completed no marked entry has an active tag.
+  // Helper invariants. At level 1 every holder of a tag holds a tag that is
+  // not FREE, and so is every valid entry, with the sweep and flush steps
+  // that keep it so. Level 2 adds the marks: a marked entry or queued fill
+  // is covered by the tracked command under its tag's present key, and once
+  // the command has completed no marked entry has an active tag.
   localparam integer NSET = `ABT_NSET;
   localparam integer NWAY = `ABT_NWAY;
   localparam integer NSP = `ABT_NSP;
+  localparam integer SET_W = `ABT_SET_W;
   localparam integer Q_LTAG = CTX_W;
   localparam integer Q_VPN = Q_LTAG + LTAG_W;
   localparam integer Q_XLATE = Q_VPN + VPN_W;
+  localparam [1:0] ENGINE_PROBE = 2'd2;
+  localparam [1:0] ENGINE_DRAIN = 2'd3;
+  localparam [1:0] AGE_FLUSHED = 2'd3;
 
   wire [KEY_W-1:0] tag_key[0:NTAG-1];
   wire [NTAG-1:0] tag_active = u_ltag_map.active_reg;
+  wire [NTAG-1:0] tag_retired = u_ltag_map.retired_reg;
+  wire [NTAG-1:0] tag_swept = u_ltag_map.swept_reg;
+
+  // A holder's tag stays out of FREE: it is not FREE now, and it is ACTIVE
+  // or was held in the cycle before, so the map will not free it next.
+  wire [NTAG-1:0] tag_kept = (tag_active | u_ltag_map.hold_reg) & ~ltag_free;
 
   generate
     for (c = 0; c < NTAG; c = c + 1) begin : g_tag_key
@@ -911,8 +923,48 @@ module nostale_formal #(
       genvar way;
       genvar place;
       genvar core;
+      genvar tag;
 
-      for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_slice
+      // Tags of the running sweep, and tags that the flush in its drain
+      // steps has cleared: those retired at or before its clear, whose age
+      // has kept pace with the drain count.
+      wire sweep_busy = u_scrubber.busy_reg;
+      wire [NTAG-1:0] sweep_tags = u_scrubber.mask_reg;
+      wire cand_flush = u_shootdown.cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL;
+      wire cur_flush = u_shootdown.cur_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL;
+      wire flush_drain = cur_flush && u_shootdown.state_reg == ENGINE_DRAIN;
+      wire [1:0] drain_count = u_shootdown.drain_reg;
+      wire [NTAG-1:0] flushed;
+
+      // a flush always retires, so it goes from its scope cycle to the drain
+      always @(*) begin
+        if (past_valid && rst_n) begin
+          assert (!cand_flush || u_shootdown.cand_retire_reg);
+          assert (!cur_flush || u_shootdown.cur_retire_reg);
+          assert (!cur_flush || u_shootdown.state_reg != ENGINE_PROBE);
+          assert (u_shootdown.state_reg != ENGINE_DRAIN || drain_count != 2'd3);
+        end
+      end
+
+      for (tag = 0; tag < NTAG; tag = tag + 1) begin : g_tag
+        wire [1:0] age = u_ltag_map.g_entry[tag].age_reg;
+
+        assign flushed[tag] = flush_drain && tag_retired[tag] &&
+            {1'b0, age} + {1'b0, drain_count} >= {1'b0, AGE_FLUSHED};
+
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (!(tag_active[tag] && tag_retired[tag]));
+            assert (!tag_retired[tag] || age != 2'd0);
+            assert (!(sweep_busy && sweep_tags[tag]) || (tag_retired[tag] && !tag_swept[tag]));
+          end
+        end
+      end
+
+      for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_lemma_slice
+        wire [NSET*NWAY-1:0] way_valid;
+        wire [NSET*NWAY*LTAG_W-1:0] way_ltag;
+
         for (set = 0; set < NSET; set = set + 1) begin : g_set
           for (way = 0; way < NWAY; way = way + 1) begin : g_way
             wire [`ABT_ENT_W-1:0] entry =
@@ -925,11 +977,74 @@ module nostale_formal #(
             wire stale = valid && entry_marked(entry);
             wire covered = context_covered(tag_key[ltag]) && page_covered(vpn);
 
+            assign way_valid[set*NWAY+way] = valid;
+            assign way_ltag[(set*NWAY+way)*LTAG_W+:LTAG_W] = ltag;
+
             always @(*) begin
               if (past_valid && rst_n) begin
                 assert (!valid || !ltag_free[ltag]);
-                assert (!stale || covered);
-                assert (!(complete_reg && stale && tag_active[ltag]));
+                if (CHECK_LEMMAS > 1) begin
+                  assert (!stale || covered);
+                  assert (!(complete_reg && stale && tag_active[ltag]));
+                end
+              end
+            end
+          end
+        end
+
+        // Sweep progress. A set below the slice's scrub count holds no way
+        // of a tag in the sweep, except the set whose clear lands this cycle.
+        wire [SET_W:0] scrub_count = u_scrubber.g_slice[slice].count_reg;
+        wire [1:0] scrub_flight = u_scrubber.g_slice[slice].flight_reg;
+        wire scrub_clear = g_slice[slice].u_slice.s1_scrub_reg;
+        wire [SET_W-1:0] scrub_set = g_slice[slice].u_slice.s1_set_reg;
+        wire [NTAG-1:0] scrub_mask = g_slice[slice].u_slice.scrub_mask_reg;
+        wire scrub_done = g_slice[slice].u_slice.scr_done_reg;
+
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (scrub_flight == {1'b0, scrub_clear} + {1'b0, scrub_done});
+            assert (sweep_busy || !(scrub_clear || scrub_done));
+            assert (!scrub_clear || (scrub_mask == sweep_tags &&
+                                     {1'b0, scrub_set} + 1'b1 == scrub_count));
+          end
+        end
+
+        for (way = 0; way < NWAY; way = way + 1) begin : g_scrub_read
+          wire [`ABT_ENT_W-1:0] read =
+              g_slice[slice].u_slice.u_array.g_way[way].g_half[0].u_sram.g_model.rdata_reg;
+          wire [LTAG_W-1:0] read_ltag = read[`ABT_ENT_LTAG_R];
+          wire [LTAG_W-1:0] set_ltag = way_ltag[(scrub_set*NWAY+way)*LTAG_W+:LTAG_W];
+
+          always @(*) begin
+            if (past_valid && rst_n) begin
+              assert (!scrub_clear || read_ltag == set_ltag);
+            end
+          end
+        end
+
+        for (set = 0; set < NSET; set = set + 1) begin : g_set_tag
+          for (tag = 0; tag < NTAG; tag = tag + 1) begin : g_tag
+            reg held;
+            integer w;
+
+            always @(*) begin
+              held = 1'b0;
+              for (w = 0; w < NWAY; w = w + 1) begin
+                if (way_valid[set*NWAY+w] && way_ltag[(set*NWAY+w)*LTAG_W+:LTAG_W] == tag) begin
+                  held = 1'b1;
+                end
+              end
+            end
+
+            wire scrubbed = sweep_busy && sweep_tags[tag] && set < scrub_count &&
+                !(scrub_clear && scrub_set == set);
+
+            always @(*) begin
+              if (past_valid && rst_n) begin
+                assert (!(held && scrubbed));
+                assert (!(held && tag_swept[tag]));
+                assert (!(held && flushed[tag]));
               end
             end
           end
@@ -942,9 +1057,11 @@ module nostale_formal #(
 
           always @(*) begin
             if (past_valid && rst_n) begin
-              assert (!valid || !ltag_free[ltag]);
-              assert (!(valid && marked(xlate)) || context_covered(tag_key[ltag]));
-              assert (!(complete_reg && valid && marked(xlate) && tag_active[ltag]));
+              assert (!valid || tag_active[ltag]);
+              if (CHECK_LEMMAS > 1) begin
+                assert (!(valid && marked(xlate)) || context_covered(tag_key[ltag]));
+                assert (!(complete_reg && valid && marked(xlate) && tag_active[ltag]));
+              end
             end
           end
         end
@@ -962,8 +1079,10 @@ module nostale_formal #(
 
           always @(*) begin
             if (past_valid && rst_n) begin
-              assert (!fill || !ltag_free[ltag]);
-              assert (!stale || covered);
+              assert (!fill || tag_kept[ltag]);
+              if (CHECK_LEMMAS > 1) begin
+                assert (!stale || covered);
+              end
             end
           end
         end
@@ -971,9 +1090,9 @@ module nostale_formal #(
         always @(*) begin
           if (past_valid && rst_n) begin
             assert (!g_slice[slice].u_slice.s1_lookup_reg ||
-                    !ltag_free[g_slice[slice].u_slice.s1_ltag_reg]);
+                    tag_kept[g_slice[slice].u_slice.s1_ltag_reg]);
             assert (!g_slice[slice].u_slice.s2_valid_reg ||
-                    !ltag_free[g_slice[slice].u_slice.s2_ltag_reg]);
+                    tag_kept[g_slice[slice].u_slice.s2_ltag_reg]);
           end
         end
       end
@@ -992,7 +1111,15 @@ module nostale_formal #(
       always @(*) begin
         if (past_valid && rst_n) begin
           for (k = 0; k < NCTX; k = k + 1) begin
-            assert (!(walk_busy_reg[k] || fill_pending_reg[k]) || !ltag_free[walk_ltag_reg[k]]);
+            assert (!(walk_busy_reg[k] || fill_pending_reg[k]) || tag_kept[walk_ltag_reg[k]]);
+          end
+        end
+      end
+
+      if (MISS_TABLE == 0) begin : g_buffer_tag
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (!g_walk_source.miss_valid_reg || tag_kept[g_walk_source.miss_ltag_reg]);
           end
         end
       end
