@@ -24,7 +24,7 @@ walks: mode prove
 answers: mode prove
 responses: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 26
 cover: mode cover
 cover: depth 20
 walks2: mode prove
