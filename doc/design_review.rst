@@ -162,3 +162,16 @@ architecture document and the Aberlour-TLB interface specification.
        tag is RETIRED or being evicted, so the port evicts again.
      - ``test-ltag_map``, the stall-bound proof of the tag-map formal job and
        ``tb-tag_exhaustion``
+   * - R17
+     - The no-stale bmc at depth 24 misses a sweep that never clears
+       (step 27). The tag is swept, freed and resolved for a new context,
+       and the way that the sweep left valid hits under it.
+     - Medium
+     - The reuse path is proved unbounded by the tag-life job, in which no
+       entry, fill or holder keeps a FREE tag. The bmc depth is 26, which
+       holds the probe case (step 21) with room for a longer slice
+       pipeline. The tag-life proof fails on the present RTL, because a
+       flush can credit a tag in the cycle a sweep starts with it (README,
+       Known issues).
+     - ``make formal-nostale.bmc``, and ``make formal-nostale_tags.prove``
+       and ``prove2`` (failing, listed)

@@ -584,11 +584,13 @@ checker bound into the unit, so it also runs in every top-level test.
 ``make formal`` runs the default tasks of every job in ``formal/`` side by
 side, and fails on any result other than PASS unless the README lists the
 job as a failing proof. The two-core no-stale tasks run by hand as
-``make formal-nostale.walks2`` (and ``bmc2``, ``cover2``), and the other
-tasks with ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
+``make formal-nostale.walks2`` (and ``bmc2``, ``cover2``), the tag-life
+trace as ``make formal-nostale_tags.bmc``, and the other tasks with
+``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
 shared, loaded machine, where the default tasks took 355 s of CPU and six
-minutes in all before the ``nostale`` job. Its three default tasks took
-105 s of CPU more, and three minutes on a machine with a load of 20 on eight
+minutes in all before the ``nostale`` job. The ``nostale`` and
+``nostale_tags`` rows were measured again on the present tree, each task
+with its own make target, on a machine with a load of about 30 on eight
 cores.
 
 .. list-table::
@@ -681,16 +683,16 @@ cores.
        come at any time.
      - abc pdr, unbounded
      - PASS
-     - 24 s
+     - 83 s
      - ``make formal``
    * - ``nostale`` ``bmc``
      - The ``walks`` property, no miss-table answer with such data from the
        scope cycle on, and no response at the core port with such data (hit
        or walk answer) from the cycle after the command's completion, from
        one reset
-     - abc bmc3, bounded, depth 24
+     - abc bmc3, bounded, depth 26
      - PASS
-     - 39 s
+     - 124 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
@@ -699,7 +701,23 @@ cores.
        completion
      - smtbmc boolector, depth 20
      - PASS
-     - 42 s
+     - 49 s
+     - ``make formal``
+   * - ``nostale_tags`` ``prove``, ``prove2``
+     - With the sizes of ``walks`` and of ``walks2``, the one-entry miss
+       buffer of ``responses`` in place of the miss table, and reset at any
+       time: no valid way or superpage entry, queued fill, lookup in slice
+       cycle 1 or 2, walk, unfinished fill or waiting miss has a FREE tag,
+       and a superpage entry or core port tag is ACTIVE. Helper invariants,
+       proved with the rest: a tag is never ACTIVE and RETIRED at once, the
+       tags of a running sweep are RETIRED and not yet swept, no set below a
+       slice's scrub count holds a way of them (except the set whose clear
+       lands in that cycle, which the scrub compare has read), a swept tag
+       and a tag that a flush in its drain has cleared hold no way, and a
+       flush always retires.
+     - smtbmc yices, 3-step induction, unbounded
+     - FAIL (the sweep invariant, see below)
+     - 7 s and 13 s
      - ``make formal``
    * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
      - Each job reaches its corner cases (listed in its ``.sby`` file).
@@ -788,6 +806,13 @@ cores.
      - PASS
      - 714 s
      - by hand
+   * - ``nostale_tags`` ``bmc``
+     - The ``prove`` invariants from one reset, which gives a trace where
+       the induction fails
+     - abc bmc3, bounded, depth 24
+     - FAIL at step 13 (the sweep invariant)
+     - 10 s
+     - by hand
 
 The pair tasks of the link cut the RTL's 1,024-cycle drain counter, and the
 harness lets each drain end at any time from 32 cycles after reset on. The
@@ -838,19 +863,81 @@ walk result and landed fill in place of the mark bit, marks in each scope
 cycle the records that the command covers and whose data is older, and checks
 the three properties for every command of every top-level test.
 
-The ``bmc`` task is a bounded result, to depth 24 from one reset. We found
-how deep the shortest stale case lies by planting faults in a copy of the
-RTL. With an engine that never retires, the check fails at step 17: a context
-write and the tag resolve (steps 1 to 5), a lookup that misses (6 to 8), its
-walk and fill (10 to 12), a retiring command started as the fill lands (12)
-and completed four cycles later, and a hit answered after the completion
-(17). With probes that never clear a way it fails at step 21, because a
-probe takes four cycles more than a retirement. Depth 24 holds both with
-three cycles to spare, and it is what a CI run can afford. A retired tag that
-is swept over both sets and allocated again lies deeper. With a sweep that
-never clears, the check fails at step 27 (400 s of CPU), beyond the default
-depth, so in CI that case is left to the simulation, where the checker
-``abt_nostale_sva`` follows every command in every top-level test.
+The ``bmc`` task is a bounded result, to depth 26 from one reset. The depth
+follows from how long the stale cases of the reduced build take, which we read
+from the counterexamples of three planted faults (below). A stale hit needs a
+tag, a stale fill under it, a command that covers it and a lookup answered
+after the completion. With the shortest schedule these steps are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Steps
+     - What happens
+   * - 1 to 5
+     - Reset ends, the core writes a context, and the map resolves it. The
+       tag is ACTIVE at step 5.
+   * - 6 to 8
+     - A lookup is accepted and misses (slice cycles 0 to 2).
+   * - 10 to 11
+     - The walk starts and returns its result with a fill.
+   * - 12 to 13
+     - The engine takes a command and reaches its scope cycle.
+   * - 14 to 17
+     - A retiring command drains and completes at step 16. A lookup
+       accepted in the drain is answered at step 17.
+   * - 14 to 21
+     - A command that probes spends four more cycles on the probe,
+       completes at step 20, and the lookup is answered at step 21.
+   * - 14 to 27
+     - A retiring command completes at step 18, the scrubber sweeps both
+       sets (steps 17 to 20), the tag is FREE at step 22 and is resolved
+       again for a new context at step 23, and a lookup under it is
+       answered at step 27.
+
+Of these, the longest case without a reused tag is the probe, and depth 26
+holds it with five cycles to spare, which leaves room for a slice pipeline one
+or two cycles longer. A bounded result says nothing about stale cases that
+need more steps than these, for example behind a full fill queue or a walk
+restarted several times. The case with reuse adds the sweep of the reduced set
+count, the free and a new resolve, and at depth 28 or more it is more than a
+CI run can afford, because the CPU time of abc bmc3 grows steeply with every
+step past 24 (54 s at depth 24 and 124 s at 26 on the present tree, and 404 s
+for the sweep fault to fail at step 27). That case is instead closed unbounded
+by ``nostale_tags``, which proves that no entry, fill or holder keeps a tag
+that is FREE, so a way cannot outlive its tag's sweep into a new context. This
+holds only once that job passes, which it does not on the present RTL (below).
+
+These planted faults are deliberate test bugs. Each is applied to a copy of
+the tree, never to the product, and run against the no-stale tasks of that
+copy:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 22 22
+
+   * - Planted fault (deliberate test bug)
+     - Change in the copy
+     - ``nostale`` ``bmc``
+     - ``nostale_tags``
+   * - The engine never retires
+     - ``abt_shootdown.v``: ``assign rt_valid = scope & retire_now;``
+       becomes ``assign rt_valid = 1'b0;``
+     - fails at step 17 (12 s)
+     - not run
+   * - A probe never clears a way
+     - ``abt_slice.v``: the probe arm of ``clear_ways``
+       (``look_valid & tag_equal & in_mask``) becomes ``{NWAY{1'b0}}``
+     - fails at step 21 (23 s)
+     - not run
+   * - A sweep never clears a way
+     - ``abt_slice.v``: the scrub arm of ``clear_ways``
+       (``look_valid & in_mask``) becomes ``{NWAY{1'b0}}``
+     - passes at depth 26, fails at step 27 of a depth-30 run (404 s)
+     - on the copy with the flush credit change below, ``prove`` fails
+       (induction) and ``bmc`` fails at step 18 (no set below the scrub
+       count holds a way of the sweep's tags)
 
 The ``bmc2`` task unrolls about 1.7 times the logic of ``bmc`` per step,
 and the steps after 20 are where the solver spends its time. In ten minutes
@@ -870,12 +957,44 @@ slices it is checked to depth 22 by ``bmc2``.
 The ``answers`` and ``responses`` rows come from a harness whose scrubber
 grant was left free, and they have not been run since it was connected.
 
-Every property proved in a unit job has a twin in the checker bound into
-that unit in ``dv/sva``. The link's pair properties need both ends, and the
-top-level testbench has one ``abt_xlink`` facing the remote cluster model, so
-they are checked from each end on its own. The checker keeps the drain, tag
-order, in-order acknowledges and the send backlog at our end, and the remote
-cluster model checks order, duplicates and acknowledges at the other.
+The ``nostale_tags`` job runs the same harness with the helper invariants of
+the tag life switched on and the response properties off. It replaces the
+miss table with the one-entry miss buffer of ``responses``, because the
+table's own invariants (its queues, entries and contexts) would have to be
+carried along for the induction to close. The buffer holds the tag of its
+miss until the walk starts, and the walk and its fill hold it after that, as
+the table does. Each holder must hold a tag that is ACTIVE or was held in
+the cycle before, which is what keeps the map from freeing it in the next
+cycle. The scrubber invariants tie the running sweep's mask and set count to
+the ways, and a flush is followed through its three drain cycles by the age
+that each RETIRED tag keeps in the map.
+
+On the present RTL the job fails, and the README lists it as a failing proof.
+A flush-all credits the tags it cleared in the cycle it completes
+(``flush_swept``), except tags in the mask of a running sweep
+(``sweep_mask``). In the cycle in which the scrubber starts a sweep,
+``sweep_mask`` is still zero, so a tag that the new sweep takes into its mask
+can be credited by the flush as well, and it is freed while the sweep still
+holds it in its mask. The ``bmc`` task reaches this at step 13. If the tag is
+then handed out again, filled into a set the sweep has already passed and
+retired again before the sweep ends, the sweep's done credits it and frees it
+with that way still valid, and the next context to get the tag can hit the
+way. That last part is reasoning and has no trace yet. A bmc of the FREE-tag
+property of the ways alone, with the real miss table, found nothing to depth
+40 at one core (207 s of CPU), where a sweep of two sets is soon over. At full
+size a sweep lasts at least 128 cycles. In a copy of the tree where the flush
+credits tags only while a sweep runs and only outside its mask (one line of
+the tag map), ``prove`` and ``prove2`` pass in 6 s and 11 s of CPU.
+
+Every property proved in a unit job, except the tag-life invariants of
+``nostale_tags``, has a twin in the checker bound into that unit in
+``dv/sva``. For those the nearest checks are the slice assertion
+``a_scrub_clears`` and the map's ``a_reuse_unheld``. The link's pair
+properties need both ends, and the top-level testbench has one ``abt_xlink``
+facing the remote cluster model, so they are checked from each end on its own.
+The checker keeps the drain, tag order, in-order acknowledges and the send
+backlog at our end, and the remote cluster model checks order, duplicates and
+acknowledges at the other.
 
 Murphi models
 -------------
