@@ -956,6 +956,7 @@ module nostale_formal #(
           if (past_valid && rst_n) begin
             assert (!(tag_active[tag] && tag_retired[tag]));
             assert (!tag_retired[tag] || age != 2'd0);
+            assert (!tag_swept[tag] || tag_retired[tag]);
             assert (!(sweep_busy && sweep_tags[tag]) || (tag_retired[tag] && !tag_swept[tag]));
           end
         end
@@ -1084,6 +1085,15 @@ module nostale_formal #(
                 assert (!stale || covered);
               end
             end
+          end
+        end
+
+        // the head steps run only on a queued operation
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (g_slice[slice].u_slice.queue_count_reg <= 3'd4);
+            assert (g_slice[slice].u_slice.phase_reg == 2'd0 ||
+                    g_slice[slice].u_slice.queue_count_reg != 3'd0);
           end
         end
 
