@@ -124,6 +124,7 @@ module nostale_formal #(
   reg [NCORE*XL_W-1:0] core_res_xlate;
 
   wire [NCORE-1:0] wr_valid;
+  wire [NCORE-1:0] wr_pending;
   wire [NCORE-1:0] wr_ack;
   wire [NCORE*ID_W-1:0] wr_id;
   wire [NCORE*`ABT_FAULT_W-1:0] wr_fault;
@@ -178,6 +179,7 @@ module nostale_formal #(
           .res_hit(core_res_hit[c]),
           .res_xlate(core_res_xlate[c*XL_W+:XL_W]),
           .wr_valid(wr_valid[c]),
+          .wr_pending(wr_pending[c]),
           .wr_ack(wr_ack[c]),
           .wr_id(wr_id[c*ID_W+:ID_W]),
           .wr_fault(wr_fault[c*`ABT_FAULT_W+:`ABT_FAULT_W]),
@@ -672,6 +674,7 @@ module nostale_formal #(
           .rs_mask(rs_mask),
           .prot_mask(prot_mask),
           .wr_valid(wr_valid),
+          .wr_pending(wr_pending),
           .wr_ack(wr_ack),
           .wr_id(wr_id),
           .wr_fault(wr_fault),
@@ -725,6 +728,7 @@ module nostale_formal #(
       assign ws_ltag = miss_ltag_reg;
       assign prot_mask = {NTAG{1'b0}};
       assign wr_valid = {NCORE{1'b0}};
+      assign wr_pending = {NCORE{1'b0}};
       assign wr_id = {NCORE * ID_W{1'b0}};
       assign wr_fault = {NCORE * `ABT_FAULT_W{1'b0}};
       assign wr_implicit = {NCORE{1'b0}};
