@@ -692,7 +692,7 @@ cores.
        one reset
      - abc bmc3, bounded, depth 26
      - PASS
-     - 124 s
+     - 146 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
@@ -701,7 +701,7 @@ cores.
        completion
      - smtbmc boolector, depth 20
      - PASS
-     - 49 s
+     - 61 s
      - ``make formal``
    * - ``nostale_tags`` ``prove``, ``prove2``
      - With the sizes of ``walks`` and of ``walks2``, the one-entry miss
@@ -811,7 +811,7 @@ cores.
        the induction fails
      - abc bmc3, bounded, depth 24
      - FAIL at step 13 (the sweep invariant)
-     - 10 s
+     - 9 s
      - by hand
 
 The pair tasks of the link cut the RTL's 1,024-cycle drain counter, and the
@@ -902,12 +902,12 @@ or two cycles longer. A bounded result says nothing about stale cases that
 need more steps than these, for example behind a full fill queue or a walk
 restarted several times. The case with reuse adds the sweep of the reduced set
 count, the free and a new resolve, and at depth 28 or more it is more than a
-CI run can afford, because the CPU time of abc bmc3 grows steeply with every
-step past 24 (54 s at depth 24 and 124 s at 26 on the present tree, and 404 s
-for the sweep fault to fail at step 27). That case is instead closed unbounded
-by ``nostale_tags``, which proves that no entry, fill or holder keeps a tag
-that is FREE, so a way cannot outlive its tag's sweep into a new context. This
-holds only once that job passes, which it does not on the present RTL (below).
+CI run can afford, because the CPU time of abc bmc3 grows steeply with depth
+(146 s at depth 26, and 330 s for the sweep fault to fail at step 27). That
+case is instead closed unbounded by ``nostale_tags``, which proves that no
+entry, fill or holder keeps a tag that is FREE, so a way cannot outlive its
+tag's sweep into a new context. This holds only once that job passes, which it
+does not on the present RTL (below).
 
 These planted faults are deliberate test bugs. Each is applied to a copy of
 the tree, never to the product, and run against the no-stale tasks of that
@@ -922,19 +922,19 @@ copy:
      - ``nostale`` ``bmc``
      - ``nostale_tags``
    * - The engine never retires
-     - ``abt_shootdown.v``: ``assign rt_valid = scope & retire_now;``
+     - ``abt_shootdown.v``: ``assign rt_valid = scope & cur_retire_reg;``
        becomes ``assign rt_valid = 1'b0;``
-     - fails at step 17 (12 s)
+     - fails at step 17 (13 s)
      - not run
    * - A probe never clears a way
      - ``abt_slice.v``: the probe arm of ``clear_ways``
        (``look_valid & tag_equal & in_mask``) becomes ``{NWAY{1'b0}}``
-     - fails at step 21 (23 s)
+     - fails at step 21 (35 s)
      - not run
    * - A sweep never clears a way
      - ``abt_slice.v``: the scrub arm of ``clear_ways``
        (``look_valid & in_mask``) becomes ``{NWAY{1'b0}}``
-     - passes at depth 26, fails at step 27 of a depth-30 run (404 s)
+     - passes at depth 26, fails at step 27 of a depth-30 run (330 s)
      - on the copy with the flush credit change below, ``prove`` fails
        (induction) and ``bmc`` fails at step 18 (no set below the scrub
        count holds a way of the sweep's tags)
@@ -984,7 +984,7 @@ property of the ways alone, with the real miss table, found nothing to depth
 40 at one core (207 s of CPU), where a sweep of two sets is soon over. At full
 size a sweep lasts at least 128 cycles. In a copy of the tree where the flush
 credits tags only while a sweep runs and only outside its mask (one line of
-the tag map), ``prove`` and ``prove2`` pass in 6 s and 11 s of CPU.
+the tag map), ``prove`` and ``prove2`` pass in 6 s and 12 s of CPU.
 
 Every property proved in a unit job, except the tag-life invariants of
 ``nostale_tags``, has a twin in the checker bound into that unit in

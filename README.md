@@ -83,7 +83,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Test plan cover points hit | all | 154 of 154, one excluded as unreachable | `make coverage` |
 | SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 507 s) | `make formal` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
-| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 124 s CPU | `make formal-nostale.bmc` |
+| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 146 s CPU | `make formal-nostale.bmc` |
 | No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | not proved: the induction fails on the sweep invariant (see Known issues), 7 s and 13 s CPU | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI) | `make formal-nostale.bmc2` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
