@@ -251,6 +251,7 @@ module nostale_formal #(
   wire [NSLICE-1:0] prb_done;
 
   wire [NSLICE*NTAG-1:0] slice_hold;
+  reg [NSLICE*NTAG-1:0] lookup_hold;
   wire [NTAG-1:0] miss_hold;
   wire [NTAG-1:0] ltag_active;
   wire [NTAG-1:0] ltag_free;
@@ -349,6 +350,44 @@ module nostale_formal #(
     end
   endgenerate
 
+  // Slice misses registered for the miss table (cycle 3), as at the top.
+  // The register holds the miss's tag for the map.
+  reg [NSLICE-1:0] miss_valid_reg;
+  reg [NSLICE*CORE_W-1:0] miss_core_reg;
+  reg [NSLICE*ID_W-1:0] miss_id_reg;
+  reg [NSLICE*VPN_W-1:0] miss_vpn_reg;
+  reg [NSLICE*LTAG_W-1:0] miss_ltag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_valid_reg <= {NSLICE{1'b0}};
+    end else begin
+      miss_valid_reg <= res_valid & ~res_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < NSLICE; k = k + 1) begin
+      if (res_valid[k]) begin
+        miss_core_reg[k*CORE_W+:CORE_W] <= res_core[k*CORE_W+:CORE_W];
+        miss_id_reg[k*ID_W+:ID_W] <= res_id[k*ID_W+:ID_W];
+        miss_vpn_reg[k*VPN_W+:VPN_W] <= res_vpn[k*VPN_W+:VPN_W];
+        miss_ltag_reg[k*LTAG_W+:LTAG_W] <= res_ltag[k*LTAG_W+:LTAG_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    lookup_hold = slice_hold;
+    for (k = 0; k < NSLICE; k = k + 1) begin
+      for (i = 0; i < NTAG; i = i + 1) begin
+        if (miss_valid_reg[k] && miss_ltag_reg[k*LTAG_W+:LTAG_W] == i[LTAG_W-1:0]) begin
+          lookup_hold[k*NTAG+i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Walk starts and results
   wire ws_valid;
   wire ws_ready;
@@ -373,7 +412,7 @@ module nostale_formal #(
       .rv_ack(rv_ack),
       .rv_ltag(rv_ltag),
       .port_hold(port_hold),
-      .slice_hold(slice_hold),
+      .slice_hold(lookup_hold),
       .miss_hold(miss_hold),
       .ltag_active(ltag_active),
       .ent_virt(ent_virt),
@@ -650,12 +689,12 @@ module nostale_formal #(
       abt_miss_table u_miss_table (
           .clk(clk),
           .rst_n(rst_n),
-          .res_valid(res_valid),
-          .res_hit(res_hit),
-          .res_core(res_core),
-          .res_id(res_id),
-          .res_vpn(res_vpn),
-          .res_ltag(res_ltag),
+          .res_valid(miss_valid_reg),
+          .res_hit({NSLICE{1'b0}}),
+          .res_core(miss_core_reg),
+          .res_id(miss_id_reg),
+          .res_vpn(miss_vpn_reg),
+          .res_ltag(miss_ltag_reg),
           .ws_valid(ws_valid),
           .ws_ready(ws_ready),
           .ws_ctx(ws_ctx),
@@ -688,9 +727,9 @@ module nostale_formal #(
       // verilator lint_on PINCONNECTEMPTY
     end else begin : g_walk_source
       reg [NTAG-1:0] hold;
-      reg miss_valid_reg;
-      reg [LTAG_W-1:0] miss_ltag_reg;
-      reg [VPN_W-1:0] miss_vpn_reg;
+      reg buffer_valid_reg;
+      reg [LTAG_W-1:0] buffer_ltag_reg;
+      reg [VPN_W-1:0] buffer_vpn_reg;
       reg miss_now;
       reg [LTAG_W-1:0] miss_ltag;
       reg [VPN_W-1:0] miss_vpn;
@@ -701,10 +740,10 @@ module nostale_formal #(
         miss_ltag = {LTAG_W{1'b0}};
         miss_vpn  = {VPN_W{1'b0}};
         for (k = NSLICE - 1; k >= 0; k = k - 1) begin
-          if (res_valid[k] && !res_hit[k]) begin
+          if (miss_valid_reg[k]) begin
             miss_now  = 1'b1;
-            miss_ltag = res_ltag[k*LTAG_W+:LTAG_W];
-            miss_vpn  = res_vpn[k*VPN_W+:VPN_W];
+            miss_ltag = miss_ltag_reg[k*LTAG_W+:LTAG_W];
+            miss_vpn  = miss_vpn_reg[k*VPN_W+:VPN_W];
           end
         end
       end
@@ -712,20 +751,20 @@ module nostale_formal #(
       // one slice miss waits for its walk and holds its tag
       always @(posedge clk) begin
         if (!rst_n) begin
-          miss_valid_reg <= 1'b0;
+          buffer_valid_reg <= 1'b0;
         end else if (ws_valid) begin
-          miss_valid_reg <= 1'b0;
-        end else if (miss_now && !miss_valid_reg) begin
-          miss_valid_reg <= 1'b1;
-          miss_ltag_reg  <= miss_ltag;
-          miss_vpn_reg   <= miss_vpn;
+          buffer_valid_reg <= 1'b0;
+        end else if (miss_now && !buffer_valid_reg) begin
+          buffer_valid_reg <= 1'b1;
+          buffer_ltag_reg  <= miss_ltag;
+          buffer_vpn_reg   <= miss_vpn;
         end
       end
 
-      assign ws_valid = rst_n && start_go && miss_valid_reg;
+      assign ws_valid = rst_n && start_go && buffer_valid_reg;
       assign ws_ctx = start_ctx;
-      assign ws_vpn = miss_vpn_reg;
-      assign ws_ltag = miss_ltag_reg;
+      assign ws_vpn = buffer_vpn_reg;
+      assign ws_ltag = buffer_ltag_reg;
       assign prot_mask = {NTAG{1'b0}};
       assign wr_valid = {NCORE{1'b0}};
       assign wr_pending = {NCORE{1'b0}};
@@ -739,7 +778,7 @@ module nostale_formal #(
       // tags of walks and of their fills in flight
       always @(*) begin
         hold = {NTAG{1'b0}};
-        if (miss_valid_reg) hold[miss_ltag_reg] = 1'b1;
+        if (buffer_valid_reg) hold[buffer_ltag_reg] = 1'b1;
         for (k = 0; k < NCTX; k = k + 1) begin
           if (walk_busy_reg[k] || fill_pending_reg[k]) hold[walk_ltag_reg[k]] = 1'b1;
         end
@@ -998,20 +1037,27 @@ module nostale_formal #(
         end
 
         // Sweep progress. A set below the slice's scrub count holds no way
-        // of a tag in the sweep, except the set whose clear lands this cycle.
+        // of a tag in the sweep, except the sets whose scrubs are still in
+        // the slice (read in cycle 1, cleared in cycle 2).
         wire [SET_W:0] scrub_count = u_scrubber.g_slice[slice].count_reg;
         wire [1:0] scrub_flight = u_scrubber.g_slice[slice].flight_reg;
-        wire scrub_clear = g_slice[slice].u_slice.s1_scrub_reg;
-        wire [SET_W-1:0] scrub_set = g_slice[slice].u_slice.s1_set_reg;
-        wire [NTAG-1:0] scrub_mask = g_slice[slice].u_slice.scrub_mask_reg;
+        wire scrub_read = g_slice[slice].u_slice.s1_scrub_reg;
+        wire [SET_W-1:0] scrub_read_set = g_slice[slice].u_slice.s1_set_reg;
+        wire [NTAG-1:0] scrub_read_mask = g_slice[slice].u_slice.s1_mask_reg;
+        wire scrub_clear = g_slice[slice].u_slice.s2_scrub_reg;
+        wire [SET_W-1:0] scrub_set = g_slice[slice].u_slice.s2_set_reg;
+        wire [NTAG-1:0] scrub_mask = g_slice[slice].u_slice.s2_mask_reg;
         wire scrub_done = g_slice[slice].u_slice.scr_done_reg;
 
         always @(*) begin
           if (past_valid && rst_n) begin
-            assert (scrub_flight == {1'b0, scrub_clear} + {1'b0, scrub_done});
-            assert (sweep_busy || !(scrub_clear || scrub_done));
-            assert (!scrub_clear || (scrub_mask == sweep_tags &&
-                                     {1'b0, scrub_set} + 1'b1 == scrub_count));
+            assert (scrub_flight == {1'b0, scrub_read} + {1'b0, scrub_clear});
+            assert (scrub_done == scrub_clear);
+            assert (sweep_busy || !(scrub_read || scrub_clear));
+            assert (!scrub_read || (scrub_read_mask == sweep_tags &&
+                                    {1'b0, scrub_read_set} + 1'b1 == scrub_count));
+            assert (!scrub_clear || (scrub_mask == sweep_tags && {1'b0, scrub_set} + 1'b1 +
+                                     {{SET_W{1'b0}}, scrub_read} == scrub_count));
           end
         end
 
@@ -1043,7 +1089,7 @@ module nostale_formal #(
             end
 
             wire scrubbed = sweep_busy && sweep_tags[tag] && set < scrub_count &&
-                !(scrub_clear && scrub_set == set);
+                !(scrub_read && scrub_read_set == set) && !(scrub_clear && scrub_set == set);
 
             always @(*) begin
               if (past_valid && rst_n) begin
@@ -1130,10 +1176,18 @@ module nostale_formal #(
         end
       end
 
+      for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_miss_tag
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (!miss_valid_reg[slice] || tag_kept[miss_ltag_reg[slice*LTAG_W+:LTAG_W]]);
+          end
+        end
+      end
+
       if (MISS_TABLE == 0) begin : g_buffer_tag
         always @(*) begin
           if (past_valid && rst_n) begin
-            assert (!g_walk_source.miss_valid_reg || tag_kept[g_walk_source.miss_ltag_reg]);
+            assert (!g_walk_source.buffer_valid_reg || tag_kept[g_walk_source.buffer_ltag_reg]);
           end
         end
       end

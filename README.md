@@ -124,7 +124,6 @@ None of the items below is a known data corruption or hang of the block.
 | failing test | `tb-reset_during_sync` | At cycle 23,140 an inbound link command that waits for the engine (`lr_valid` without `lr_ready`) disappears, and the link checker `a_lr_stable` and the engine checker `a_lr_hold` fire. `lr_valid` follows the remote side's flit valid, and the remote cluster model withdraws its flit when it restarts, which is the likely cause (not confirmed from a trace). Since the slice gained its input registers, a fill holds the maintenance queue a cycle longer and commands by address last longer, so the command waits into the remote reset. The test passes with the same seed on the tree before this change. Not analysed further. |
 | open item | lookup result path | The slice result leaves the slice unregistered in cycle 2, and the core port decides from `res_hit` in the same cycle whether a walk or fence answer may take the response slot. That decision drives `wr_ack` into the miss table, so one path runs from the macro outputs through the way compare and the wire to the core port and on to the miss table's response state. `make synth` has not been run on this tree, so the path has not been timed. |
 | open item | lookup pipeline review | The lookup pipeline was rearranged (the slice registers its grants and compares in cycle 2, misses are registered before the miss table), which changes the architecture. It has not had a design review of its own, and the design review table does not cover it yet. Two rows there name the old cycles (R4, lookups in cycles 0 to 2 hold their tag, and R9, the 8:1 select in cycle 1). |
-| verification limit | no-stale harness timing | The `nostale` harness connects the slice results straight to the miss table, without the register that `abt_top` places in front of it, so its proofs see misses reach the table one cycle earlier than in the block. The depths of the planted faults given for that job (steps 17, 21 and 27) were found before the lookup pipeline gained its input register and have not been measured again. |
 | verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
