@@ -263,8 +263,7 @@ architecture document and the Aberlour-TLB interface specification.
      - Medium
      - The reuse path is proved unbounded by the tag-life job, in which no
        entry, fill or holder keeps a FREE tag. The bmc depth is 26, which
-       holds the probe case (step 21) with room for a longer slice
-       pipeline. The tag-life proof fails on the present RTL, because a
+       holds the probe case (step 23) with three cycles to spare. The tag-life proof fails on the present RTL, because a
        flush can credit a tag in the cycle a sweep starts with it (README,
        Known issues).
      - ``make formal-nostale.bmc``, and ``make formal-nostale_tags.prove``

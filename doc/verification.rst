@@ -588,10 +588,11 @@ job as a failing proof. The two-core no-stale tasks run by hand as
 trace as ``make formal-nostale_tags.bmc``, and the other tasks with
 ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
 shared, loaded machine, where the default tasks took 355 s of CPU and six
-minutes in all before the ``nostale`` job. The ``nostale`` and
-``nostale_tags`` rows were measured again on the present tree, each task
-with its own make target, on a machine with a load of about 30 on eight
-cores.
+minutes in all before the ``nostale`` job. The default ``nostale`` tasks
+and the ``nostale_tags`` rows were measured again on the present tree, each
+task with its own make target, on a machine with a load of about 30 on eight
+cores. The other ``nostale`` rows are from earlier trees and have not been
+run since the lookup pipeline gained its input register.
 
 .. list-table::
    :header-rows: 1
@@ -683,7 +684,7 @@ cores.
        come at any time.
      - abc pdr, unbounded
      - PASS
-     - 83 s
+     - 87 s
      - ``make formal``
    * - ``nostale`` ``bmc``
      - The ``walks`` property, no miss-table answer with such data from the
@@ -692,16 +693,16 @@ cores.
        one reset
      - abc bmc3, bounded, depth 26
      - PASS
-     - 146 s
+     - 110 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
-       core through a hit (step 16) and through a walk answer (step 14), a
+       core through a hit (step 17) and through a walk answer (step 15), a
        scope cycle restarts a walk with old data, and a lookup hits after a
        completion
      - smtbmc boolector, depth 20
      - PASS
-     - 61 s
+     - 67 s
      - ``make formal``
    * - ``nostale_tags`` ``prove``, ``prove2``
      - With the sizes of ``walks`` and of ``walks2``, the one-entry miss
@@ -717,7 +718,7 @@ cores.
        flush always retires.
      - smtbmc yices, 3-step induction, unbounded
      - FAIL (the sweep invariant, see below)
-     - 7 s and 13 s
+     - 8 s and 13 s
      - ``make formal``
    * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
      - Each job reaches its corner cases (listed in its ``.sby`` file).
@@ -878,36 +879,35 @@ after the completion. With the shortest schedule these steps are:
    * - 1 to 5
      - Reset ends, the core writes a context, and the map resolves it. The
        tag is ACTIVE at step 5.
-   * - 6 to 8
-     - A lookup is accepted and misses (slice cycles 0 to 2).
-   * - 10 to 11
+   * - 6 to 9
+     - A lookup is granted and misses (slice cycles 0 to 2), and the miss
+       is registered for the miss table.
+   * - 11 to 12
      - The walk starts and returns its result with a fill.
    * - 12 to 13
      - The engine takes a command and reaches its scope cycle.
    * - 14 to 17
      - A retiring command drains and completes at step 16. A lookup
-       accepted in the drain is answered at step 17.
-   * - 14 to 21
-     - A command that probes spends four more cycles on the probe,
-       completes at step 20, and the lookup is answered at step 21.
-   * - 14 to 27
-     - A retiring command completes at step 18, the scrubber sweeps both
-       sets (steps 17 to 20), the tag is FREE at step 22 and is resolved
-       again for a new context at step 23, and a lookup under it is
-       answered at step 27.
+       granted in the drain is answered at step 17.
+   * - 14 to 23
+     - A command that probes spends six more cycles on the probe,
+       completes at step 22, and the lookup is answered at step 23.
+   * - up to 29
+     - The tag is retired, the scrubber sweeps both sets (four cycles), the
+       tag is FREE and is resolved again for a new context, and a lookup
+       under it is answered at step 29.
 
 Of these, the longest case without a reused tag is the probe, and depth 26
-holds it with five cycles to spare, which leaves room for a slice pipeline one
-or two cycles longer. A bounded result says nothing about stale cases that
-need more steps than these, for example behind a full fill queue or a walk
-restarted several times. The case with reuse adds the sweep of the reduced set
-count, the free and a new resolve, and at depth 28 or more it is more than a
-CI run can afford, because the CPU time of abc bmc3 grows steeply with depth
-(146 s at depth 26, and 330 s for the sweep fault to fail at step 27). That
-case is instead closed unbounded by ``nostale_tags``, which proves that no
-entry, fill or holder keeps a tag that is FREE, so a way cannot outlive its
-tag's sweep into a new context. This holds only once that job passes, which it
-does not on the present RTL (below).
+holds it with three cycles to spare. A bounded result says nothing about stale
+cases that need more steps than these, for example behind a full fill queue or
+a walk restarted several times. The case with reuse adds the sweep of the
+reduced set count, the free and a new resolve, and at depth 30 or more it is
+more than a CI run can afford, because the CPU time of abc bmc3 grows steeply
+with depth (110 s at depth 26, and 814 s for the sweep fault to fail at step
+29). That case is instead closed unbounded by ``nostale_tags``, which proves
+that no entry, fill or holder keeps a tag that is FREE, so a way cannot
+outlive its tag's sweep into a new context. This holds only once that job
+passes, which it does not on the present RTL (below).
 
 These planted faults are deliberate test bugs. Each is applied to a copy of
 the tree, never to the product, and run against the no-stale tasks of that
@@ -924,19 +924,19 @@ copy:
    * - The engine never retires
      - ``abt_shootdown.v``: ``assign rt_valid = scope & cur_retire_reg;``
        becomes ``assign rt_valid = 1'b0;``
-     - fails at step 17 (13 s)
+     - fails at step 17 (12 s)
      - not run
    * - A probe never clears a way
      - ``abt_slice.v``: the probe arm of ``clear_ways``
        (``look_valid & tag_equal & in_mask``) becomes ``{NWAY{1'b0}}``
-     - fails at step 21 (35 s)
+     - fails at step 23 (49 s)
      - not run
    * - A sweep never clears a way
      - ``abt_slice.v``: the scrub arm of ``clear_ways``
        (``look_valid & in_mask``) becomes ``{NWAY{1'b0}}``
-     - passes at depth 26, fails at step 27 of a depth-30 run (330 s)
+     - passes at depth 26, fails at step 29 of a depth-30 run (814 s)
      - on the copy with the flush credit change below, ``prove`` fails
-       (induction) and ``bmc`` fails at step 18 (no set below the scrub
+       (induction) and ``bmc`` fails at step 21 (no set below the scrub
        count holds a way of the sweep's tags)
 
 The ``bmc2`` task unrolls about 1.7 times the logic of ``bmc`` per step,
@@ -958,16 +958,17 @@ The ``answers`` and ``responses`` rows come from a harness whose scrubber
 grant was left free, and they have not been run since it was connected.
 
 The ``nostale_tags`` job runs the same harness with the helper invariants of
-the tag life switched on and the response properties off. It replaces the
-miss table with the one-entry miss buffer of ``responses``, because the
-table's own invariants (its queues, entries and contexts) would have to be
-carried along for the induction to close. The buffer holds the tag of its
-miss until the walk starts, and the walk and its fill hold it after that, as
-the table does. Each holder must hold a tag that is ACTIVE or was held in
-the cycle before, which is what keeps the map from freeing it in the next
-cycle. The scrubber invariants tie the running sweep's mask and set count to
-the ways, and a flush is followed through its three drain cycles by the age
-that each RETIRED tag keeps in the map.
+the tag life switched on and the response properties off. It replaces the miss
+table with the one-entry miss buffer of ``responses``, because the table's own
+invariants (its queues, entries and contexts) would have to be carried along
+for the induction to close. The buffer holds the tag of its miss until the
+walk starts, and the walk and its fill hold it after that, as the table does.
+As at the top level, slice misses pass through a register before the miss
+table or the buffer, and the register holds their tags. Each holder must hold
+a tag that is ACTIVE or was held in the cycle before, which is what keeps the
+map from freeing it in the next cycle. The scrubber invariants tie the running
+sweep's mask and set count to the ways, and a flush is followed through its
+three drain cycles by the age that each RETIRED tag keeps in the map.
 
 On the present RTL the job fails, and the README lists it as a failing proof.
 A flush-all credits the tags it cleared in the cycle it completes
