@@ -281,6 +281,30 @@ architecture document and the Aberlour-TLB interface specification.
        link, Restart) and a flit taken in the first cycle after each reset.
      - ``tb-random_remote_resets``, listed as failing in the known issues
        because its traffic outruns the testbench watchdog
+   * - R25
+     - The no-stale bmc at depth 24 misses a sweep that never clears
+       (step 27). The tag is swept, freed and resolved for a new context,
+       and the way that the sweep left valid hits under it.
+     - Medium
+     - The reuse path is proved unbounded by the tag-life job, in which no
+       entry, fill or holder keeps a FREE tag. The bmc depth is 26, which
+       holds the probe case (step 23) with three cycles to spare.
+     - ``make formal-nostale.bmc``, ``make formal-nostale_tags.prove`` and
+       ``prove2``
+   * - R26
+     - A flush-all reaches its drain step in the cycle the scrubber starts a
+       sweep. The sweep takes tag 5 into its mask, and the flush credits
+       tag 5 as swept in the same cycle, because the sweep's mask is not yet
+       on ``sweep_mask``. Tag 5 is freed, handed to a new context, filled
+       into a set the sweep has passed and retired again. The sweep's done
+       then credits the new retirement, tag 5 is freed with that way still
+       valid, and the next context that gets tag 5 hits it.
+     - High
+     - The map leaves a tag that the flush credits out of the tags it
+       reports as needing a sweep, so a sweep that starts in that cycle
+       never takes it. Found by the tag-life proof (bmc trace at step 13).
+     - ``make formal-nostale_tags.prove`` and ``prove2``, ``make
+       formal-ltag_map``, ``test-ltag_map``
 
 The lookup pipeline change was also worked through these cases, which held:
 lookups in every cycle from two before to two after a fill write, a probe

@@ -391,7 +391,9 @@ module abt_ltag_map (
   assign tag_wait   = rst_n & |wait_reg;
 
   assign ent_split  = split_reg & ~free_vec;
-  assign sweep_need = retired_reg & ~swept_reg;
+  // A tag that the flush credits this cycle is left out, because a sweep
+  // that starts now would snapshot it before sweep_mask shows it.
+  assign sweep_need = retired_reg & ~swept_reg & ~flush_count;
   assign ltag_free  = free_vec;
 
   // Key read for the walker

@@ -16,11 +16,12 @@ module nostale_formal #(
     // one-entry buffer starts a walk for a slice miss, and nothing answers.
     parameter integer MISS_TABLE = 1,
     // properties checked: walk results, miss-table answers, core responses
+    parameter integer CHECK_WALKS = 1,
     parameter integer CHECK_ANSWERS = 1,
     parameter integer CHECK_RESPONSES = 1,
     // 1: reset may come at any time, 0: only in the first cycle
     parameter integer ANY_RESET = 1,
-    // helper invariants for the response property
+    // helper invariants: 1 the life of a tag, 2 also the marks
     parameter integer CHECK_LEMMAS = 0
 ) (
     input wire clk,
@@ -123,6 +124,7 @@ module nostale_formal #(
   reg [NCORE*XL_W-1:0] core_res_xlate;
 
   wire [NCORE-1:0] wr_valid;
+  wire [NCORE-1:0] wr_pending;
   wire [NCORE-1:0] wr_ack;
   wire [NCORE*ID_W-1:0] wr_id;
   wire [NCORE*`ABT_FAULT_W-1:0] wr_fault;
@@ -177,6 +179,7 @@ module nostale_formal #(
           .res_hit(core_res_hit[c]),
           .res_xlate(core_res_xlate[c*XL_W+:XL_W]),
           .wr_valid(wr_valid[c]),
+          .wr_pending(wr_pending[c]),
           .wr_ack(wr_ack[c]),
           .wr_id(wr_id[c*ID_W+:ID_W]),
           .wr_fault(wr_fault[c*`ABT_FAULT_W+:`ABT_FAULT_W]),
@@ -248,6 +251,7 @@ module nostale_formal #(
   wire [NSLICE-1:0] prb_done;
 
   wire [NSLICE*NTAG-1:0] slice_hold;
+  reg [NSLICE*NTAG-1:0] lookup_hold;
   wire [NTAG-1:0] miss_hold;
   wire [NTAG-1:0] ltag_active;
   wire [NTAG-1:0] ltag_free;
@@ -346,6 +350,44 @@ module nostale_formal #(
     end
   endgenerate
 
+  // Slice misses registered for the miss table (cycle 3), as at the top.
+  // The register holds the miss's tag for the map.
+  reg [NSLICE-1:0] miss_valid_reg;
+  reg [NSLICE*CORE_W-1:0] miss_core_reg;
+  reg [NSLICE*ID_W-1:0] miss_id_reg;
+  reg [NSLICE*VPN_W-1:0] miss_vpn_reg;
+  reg [NSLICE*LTAG_W-1:0] miss_ltag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_valid_reg <= {NSLICE{1'b0}};
+    end else begin
+      miss_valid_reg <= res_valid & ~res_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < NSLICE; k = k + 1) begin
+      if (res_valid[k]) begin
+        miss_core_reg[k*CORE_W+:CORE_W] <= res_core[k*CORE_W+:CORE_W];
+        miss_id_reg[k*ID_W+:ID_W] <= res_id[k*ID_W+:ID_W];
+        miss_vpn_reg[k*VPN_W+:VPN_W] <= res_vpn[k*VPN_W+:VPN_W];
+        miss_ltag_reg[k*LTAG_W+:LTAG_W] <= res_ltag[k*LTAG_W+:LTAG_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    lookup_hold = slice_hold;
+    for (k = 0; k < NSLICE; k = k + 1) begin
+      for (i = 0; i < NTAG; i = i + 1) begin
+        if (miss_valid_reg[k] && miss_ltag_reg[k*LTAG_W+:LTAG_W] == i[LTAG_W-1:0]) begin
+          lookup_hold[k*NTAG+i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Walk starts and results
   wire ws_valid;
   wire ws_ready;
@@ -370,7 +412,7 @@ module nostale_formal #(
       .rv_ack(rv_ack),
       .rv_ltag(rv_ltag),
       .port_hold(port_hold),
-      .slice_hold(slice_hold),
+      .slice_hold(lookup_hold),
       .miss_hold(miss_hold),
       .ltag_active(ltag_active),
       .ent_virt(ent_virt),
@@ -647,12 +689,12 @@ module nostale_formal #(
       abt_miss_table u_miss_table (
           .clk(clk),
           .rst_n(rst_n),
-          .res_valid(res_valid),
-          .res_hit(res_hit),
-          .res_core(res_core),
-          .res_id(res_id),
-          .res_vpn(res_vpn),
-          .res_ltag(res_ltag),
+          .res_valid(miss_valid_reg),
+          .res_hit({NSLICE{1'b0}}),
+          .res_core(miss_core_reg),
+          .res_id(miss_id_reg),
+          .res_vpn(miss_vpn_reg),
+          .res_ltag(miss_ltag_reg),
           .ws_valid(ws_valid),
           .ws_ready(ws_ready),
           .ws_ctx(ws_ctx),
@@ -671,6 +713,7 @@ module nostale_formal #(
           .rs_mask(rs_mask),
           .prot_mask(prot_mask),
           .wr_valid(wr_valid),
+          .wr_pending(wr_pending),
           .wr_ack(wr_ack),
           .wr_id(wr_id),
           .wr_fault(wr_fault),
@@ -684,9 +727,9 @@ module nostale_formal #(
       // verilator lint_on PINCONNECTEMPTY
     end else begin : g_walk_source
       reg [NTAG-1:0] hold;
-      reg miss_valid_reg;
-      reg [LTAG_W-1:0] miss_ltag_reg;
-      reg [VPN_W-1:0] miss_vpn_reg;
+      reg buffer_valid_reg;
+      reg [LTAG_W-1:0] buffer_ltag_reg;
+      reg [VPN_W-1:0] buffer_vpn_reg;
       reg miss_now;
       reg [LTAG_W-1:0] miss_ltag;
       reg [VPN_W-1:0] miss_vpn;
@@ -697,10 +740,10 @@ module nostale_formal #(
         miss_ltag = {LTAG_W{1'b0}};
         miss_vpn  = {VPN_W{1'b0}};
         for (k = NSLICE - 1; k >= 0; k = k - 1) begin
-          if (res_valid[k] && !res_hit[k]) begin
+          if (miss_valid_reg[k]) begin
             miss_now  = 1'b1;
-            miss_ltag = res_ltag[k*LTAG_W+:LTAG_W];
-            miss_vpn  = res_vpn[k*VPN_W+:VPN_W];
+            miss_ltag = miss_ltag_reg[k*LTAG_W+:LTAG_W];
+            miss_vpn  = miss_vpn_reg[k*VPN_W+:VPN_W];
           end
         end
       end
@@ -708,22 +751,23 @@ module nostale_formal #(
       // one slice miss waits for its walk and holds its tag
       always @(posedge clk) begin
         if (!rst_n) begin
-          miss_valid_reg <= 1'b0;
+          buffer_valid_reg <= 1'b0;
         end else if (ws_valid) begin
-          miss_valid_reg <= 1'b0;
-        end else if (miss_now && !miss_valid_reg) begin
-          miss_valid_reg <= 1'b1;
-          miss_ltag_reg  <= miss_ltag;
-          miss_vpn_reg   <= miss_vpn;
+          buffer_valid_reg <= 1'b0;
+        end else if (miss_now && !buffer_valid_reg) begin
+          buffer_valid_reg <= 1'b1;
+          buffer_ltag_reg  <= miss_ltag;
+          buffer_vpn_reg   <= miss_vpn;
         end
       end
 
-      assign ws_valid = rst_n && start_go && miss_valid_reg;
+      assign ws_valid = rst_n && start_go && buffer_valid_reg;
       assign ws_ctx = start_ctx;
-      assign ws_vpn = miss_vpn_reg;
-      assign ws_ltag = miss_ltag_reg;
+      assign ws_vpn = buffer_vpn_reg;
+      assign ws_ltag = buffer_ltag_reg;
       assign prot_mask = {NTAG{1'b0}};
       assign wr_valid = {NCORE{1'b0}};
+      assign wr_pending = {NCORE{1'b0}};
       assign wr_id = {NCORE * ID_W{1'b0}};
       assign wr_fault = {NCORE * `ABT_FAULT_W{1'b0}};
       assign wr_implicit = {NCORE{1'b0}};
@@ -734,7 +778,7 @@ module nostale_formal #(
       // tags of walks and of their fills in flight
       always @(*) begin
         hold = {NTAG{1'b0}};
-        if (miss_valid_reg) hold[miss_ltag_reg] = 1'b1;
+        if (buffer_valid_reg) hold[buffer_ltag_reg] = 1'b1;
         for (k = 0; k < NCTX; k = k + 1) begin
           if (walk_busy_reg[k] || fill_pending_reg[k]) hold[walk_ltag_reg[k]] = 1'b1;
         end
@@ -857,7 +901,7 @@ module nostale_formal #(
       // from the scope cycle on, no walk and no miss-table answer carries
       // data read before it
       if (scoped) begin
-        assert (!(wd_valid && marked(wd_xlate)));
+        if (CHECK_WALKS != 0) assert (!(wd_valid && marked(wd_xlate)));
         for (i = 0; i < NCORE; i = i + 1) begin
           if (CHECK_ANSWERS != 0) begin
             assert (!(wr_valid[i] && wr_ack[i] && marked(wr_xlate[i*XL_W+:XL_W])));
@@ -875,19 +919,30 @@ module nostale_formal #(
     end
   end
 
-  // Helper invariants. Every holder of a tag holds a tag that is not FREE,
-  // and so is every valid entry. A marked entry or queued fill is covered by
-  // the tracked command under its tag's present key, and once the command
-  // has completed no marked entry has an active tag.
+  // Helper invariants. At level 1 every holder of a tag holds a tag that is
+  // not FREE, and so is every valid entry, with the sweep and flush steps
+  // that keep it so. Level 2 adds the marks: a marked entry or queued fill
+  // is covered by the tracked command under its tag's present key, and once
+  // the command has completed no marked entry has an active tag.
   localparam integer NSET = `ABT_NSET;
   localparam integer NWAY = `ABT_NWAY;
   localparam integer NSP = `ABT_NSP;
+  localparam integer SET_W = `ABT_SET_W;
   localparam integer Q_LTAG = CTX_W;
   localparam integer Q_VPN = Q_LTAG + LTAG_W;
   localparam integer Q_XLATE = Q_VPN + VPN_W;
+  localparam [1:0] ENGINE_PROBE = 2'd2;
+  localparam [1:0] ENGINE_DRAIN = 2'd3;
+  localparam [1:0] AGE_FLUSHED = 2'd3;
 
   wire [KEY_W-1:0] tag_key[0:NTAG-1];
   wire [NTAG-1:0] tag_active = u_ltag_map.active_reg;
+  wire [NTAG-1:0] tag_retired = u_ltag_map.retired_reg;
+  wire [NTAG-1:0] tag_swept = u_ltag_map.swept_reg;
+
+  // A holder's tag stays out of FREE: it is not FREE now, and it is ACTIVE
+  // or was held in the cycle before, so the map will not free it next.
+  wire [NTAG-1:0] tag_kept = (tag_active | u_ltag_map.hold_reg) & ~ltag_free;
 
   generate
     for (c = 0; c < NTAG; c = c + 1) begin : g_tag_key
@@ -911,8 +966,49 @@ module nostale_formal #(
       genvar way;
       genvar place;
       genvar core;
+      genvar tag;
 
-      for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_slice
+      // Tags of the running sweep, and tags that the flush in its drain
+      // steps has cleared: those retired at or before its clear, whose age
+      // has kept pace with the drain count.
+      wire sweep_busy = u_scrubber.busy_reg;
+      wire [NTAG-1:0] sweep_tags = u_scrubber.mask_reg;
+      wire cand_flush = u_shootdown.cand_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL;
+      wire cur_flush = u_shootdown.cur_cmd_reg[`ABT_CMD_STAGE_R] == `ABT_STAGE_ALL;
+      wire flush_drain = cur_flush && u_shootdown.state_reg == ENGINE_DRAIN;
+      wire [1:0] drain_count = u_shootdown.drain_reg;
+      wire [NTAG-1:0] flushed;
+
+      // a flush always retires, so it goes from its scope cycle to the drain
+      always @(*) begin
+        if (past_valid && rst_n) begin
+          assert (!cand_flush || u_shootdown.cand_retire_reg);
+          assert (!cur_flush || u_shootdown.cur_retire_reg);
+          assert (!cur_flush || u_shootdown.state_reg != ENGINE_PROBE);
+          assert (u_shootdown.state_reg != ENGINE_DRAIN || drain_count != 2'd3);
+        end
+      end
+
+      for (tag = 0; tag < NTAG; tag = tag + 1) begin : g_tag
+        wire [1:0] age = u_ltag_map.g_entry[tag].age_reg;
+
+        assign flushed[tag] = flush_drain && tag_retired[tag] &&
+            {1'b0, age} + {1'b0, drain_count} >= {1'b0, AGE_FLUSHED};
+
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (!(tag_active[tag] && tag_retired[tag]));
+            assert (!tag_retired[tag] || age != 2'd0);
+            assert (!tag_swept[tag] || tag_retired[tag]);
+            assert (!(sweep_busy && sweep_tags[tag]) || (tag_retired[tag] && !tag_swept[tag]));
+          end
+        end
+      end
+
+      for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_lemma_slice
+        wire [NSET*NWAY-1:0] way_valid;
+        wire [NSET*NWAY*LTAG_W-1:0] way_ltag;
+
         for (set = 0; set < NSET; set = set + 1) begin : g_set
           for (way = 0; way < NWAY; way = way + 1) begin : g_way
             wire [`ABT_ENT_W-1:0] entry =
@@ -925,11 +1021,81 @@ module nostale_formal #(
             wire stale = valid && entry_marked(entry);
             wire covered = context_covered(tag_key[ltag]) && page_covered(vpn);
 
+            assign way_valid[set*NWAY+way] = valid;
+            assign way_ltag[(set*NWAY+way)*LTAG_W+:LTAG_W] = ltag;
+
             always @(*) begin
               if (past_valid && rst_n) begin
                 assert (!valid || !ltag_free[ltag]);
-                assert (!stale || covered);
-                assert (!(complete_reg && stale && tag_active[ltag]));
+                if (CHECK_LEMMAS > 1) begin
+                  assert (!stale || covered);
+                  assert (!(complete_reg && stale && tag_active[ltag]));
+                end
+              end
+            end
+          end
+        end
+
+        // Sweep progress. A set below the slice's scrub count holds no way
+        // of a tag in the sweep, except the sets whose scrubs are still in
+        // the slice (read in cycle 1, cleared in cycle 2).
+        wire [SET_W:0] scrub_count = u_scrubber.g_slice[slice].count_reg;
+        wire [1:0] scrub_flight = u_scrubber.g_slice[slice].flight_reg;
+        wire scrub_read = g_slice[slice].u_slice.s1_scrub_reg;
+        wire [SET_W-1:0] scrub_read_set = g_slice[slice].u_slice.s1_set_reg;
+        wire [NTAG-1:0] scrub_read_mask = g_slice[slice].u_slice.s1_mask_reg;
+        wire scrub_clear = g_slice[slice].u_slice.s2_scrub_reg;
+        wire [SET_W-1:0] scrub_set = g_slice[slice].u_slice.s2_set_reg;
+        wire [NTAG-1:0] scrub_mask = g_slice[slice].u_slice.s2_mask_reg;
+        wire scrub_done = g_slice[slice].u_slice.scr_done_reg;
+
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (scrub_flight == {1'b0, scrub_read} + {1'b0, scrub_clear});
+            assert (scrub_done == scrub_clear);
+            assert (sweep_busy || !(scrub_read || scrub_clear));
+            assert (!scrub_read || (scrub_read_mask == sweep_tags &&
+                                    {1'b0, scrub_read_set} + 1'b1 == scrub_count));
+            assert (!scrub_clear || (scrub_mask == sweep_tags && {1'b0, scrub_set} + 1'b1 +
+                                     {{SET_W{1'b0}}, scrub_read} == scrub_count));
+          end
+        end
+
+        for (way = 0; way < NWAY; way = way + 1) begin : g_scrub_read
+          wire [`ABT_ENT_W-1:0] read =
+              g_slice[slice].u_slice.u_array.g_way[way].g_half[0].u_sram.g_model.rdata_reg;
+          wire [LTAG_W-1:0] read_ltag = read[`ABT_ENT_LTAG_R];
+          wire [LTAG_W-1:0] set_ltag = way_ltag[(scrub_set*NWAY+way)*LTAG_W+:LTAG_W];
+
+          always @(*) begin
+            if (past_valid && rst_n) begin
+              assert (!scrub_clear || read_ltag == set_ltag);
+            end
+          end
+        end
+
+        for (set = 0; set < NSET; set = set + 1) begin : g_set_tag
+          for (tag = 0; tag < NTAG; tag = tag + 1) begin : g_tag
+            reg held;
+            integer w;
+
+            always @(*) begin
+              held = 1'b0;
+              for (w = 0; w < NWAY; w = w + 1) begin
+                if (way_valid[set*NWAY+w] && way_ltag[(set*NWAY+w)*LTAG_W+:LTAG_W] == tag) begin
+                  held = 1'b1;
+                end
+              end
+            end
+
+            wire scrubbed = sweep_busy && sweep_tags[tag] && set < scrub_count &&
+                !(scrub_read && scrub_read_set == set) && !(scrub_clear && scrub_set == set);
+
+            always @(*) begin
+              if (past_valid && rst_n) begin
+                assert (!(held && scrubbed));
+                assert (!(held && tag_swept[tag]));
+                assert (!(held && flushed[tag]));
               end
             end
           end
@@ -942,9 +1108,11 @@ module nostale_formal #(
 
           always @(*) begin
             if (past_valid && rst_n) begin
-              assert (!valid || !ltag_free[ltag]);
-              assert (!(valid && marked(xlate)) || context_covered(tag_key[ltag]));
-              assert (!(complete_reg && valid && marked(xlate) && tag_active[ltag]));
+              assert (!valid || tag_active[ltag]);
+              if (CHECK_LEMMAS > 1) begin
+                assert (!(valid && marked(xlate)) || context_covered(tag_key[ltag]));
+                assert (!(complete_reg && valid && marked(xlate) && tag_active[ltag]));
+              end
             end
           end
         end
@@ -962,18 +1130,29 @@ module nostale_formal #(
 
           always @(*) begin
             if (past_valid && rst_n) begin
-              assert (!fill || !ltag_free[ltag]);
-              assert (!stale || covered);
+              assert (!fill || tag_kept[ltag]);
+              if (CHECK_LEMMAS > 1) begin
+                assert (!stale || covered);
+              end
             end
+          end
+        end
+
+        // the head steps run only on a queued operation
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (g_slice[slice].u_slice.queue_count_reg <= 3'd4);
+            assert (g_slice[slice].u_slice.phase_reg == 2'd0 ||
+                    g_slice[slice].u_slice.queue_count_reg != 3'd0);
           end
         end
 
         always @(*) begin
           if (past_valid && rst_n) begin
             assert (!g_slice[slice].u_slice.s1_lookup_reg ||
-                    !ltag_free[g_slice[slice].u_slice.s1_ltag_reg]);
+                    tag_kept[g_slice[slice].u_slice.s1_ltag_reg]);
             assert (!g_slice[slice].u_slice.s2_valid_reg ||
-                    !ltag_free[g_slice[slice].u_slice.s2_ltag_reg]);
+                    tag_kept[g_slice[slice].u_slice.s2_ltag_reg]);
           end
         end
       end
@@ -992,7 +1171,23 @@ module nostale_formal #(
       always @(*) begin
         if (past_valid && rst_n) begin
           for (k = 0; k < NCTX; k = k + 1) begin
-            assert (!(walk_busy_reg[k] || fill_pending_reg[k]) || !ltag_free[walk_ltag_reg[k]]);
+            assert (!(walk_busy_reg[k] || fill_pending_reg[k]) || tag_kept[walk_ltag_reg[k]]);
+          end
+        end
+      end
+
+      for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_miss_tag
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (!miss_valid_reg[slice] || tag_kept[miss_ltag_reg[slice*LTAG_W+:LTAG_W]]);
+          end
+        end
+      end
+
+      if (MISS_TABLE == 0) begin : g_buffer_tag
+        always @(*) begin
+          if (past_valid && rst_n) begin
+            assert (!g_walk_source.buffer_valid_reg || tag_kept[g_walk_source.buffer_ltag_reg]);
           end
         end
       end
