@@ -21,7 +21,7 @@ const
 type
   tag_t: 0..NTAG-1;
   key_t: 0..NKEY-1;
-  id_t: 0..NID-1;
+  id_t: scalarset(NID);
   way_t: 0..NWAY-1;
   piece_t: enum { PA, PB };
   tstate_t: enum { FREE, ACTIVE, RETIRED };
@@ -61,6 +61,7 @@ type
 
   miss_t: record
     state: mstate_t;
+    behind: boolean;   -- another miss has waited longer
     piece: piece_t;
     ltag: tag_t;
     key: key_t;        -- ghost
@@ -124,7 +125,6 @@ var
   -- local tags
   map: array [tag_t] of map_t;
   hold_reg: tagmask_t;
-  tag_wait: boolean;
 
   -- shootdown engine and the OS agent
   cmd_valid: boolean;
@@ -282,7 +282,6 @@ startstate "reset"
     map[t].state := FREE;
     hold_reg[t] := false;
   end;
-  tag_wait := false;
   cmd_valid := false;
   undefine cmd_kind;
   undefine cmd_key;
@@ -350,6 +349,7 @@ var
   target: way_t;
   scr_clear_set: 0..2;
   new_miss: boolean;
+  waiting: 0..NID;
 begin
   for t: tag_t do
     hold_now[t] := held(t);
@@ -416,6 +416,7 @@ begin
     if FLUSH_SWEPT_AT_DRAIN & eng_flush & eng_count = DRAIN_CYCLES then
       flush_swept := true;
     end;
+    eng_flush := false;
     if eng_count = 0 then
       acked := true;
       cmd_valid := false;
@@ -437,9 +438,11 @@ begin
     if eng_retire then
       eng := E_DRAIN;
       eng_count := DRAIN_CYCLES;
+      undefine eng_mask;
     else
       eng := E_PROBE_ENQ;
     end;
+    eng_retire := false;
   end;
 
   -- Responses seen at the port this cycle
@@ -480,19 +483,24 @@ begin
       if eng_retire then
         eng := E_DRAIN;
         eng_count := DRAIN_CYCLES;
+        undefine eng_mask;
       else
         eng := E_PROBE_ENQ;
       end;
+      eng_retire := false;
     else
       eng := E_MARK;
     end;
+
+    -- the command fields are idle once the engine has its masks
+    undefine cmd_kind;
+    undefine cmd_key;
   end;
 
   -- Local tag map: resolve for the core port, or evict
   resolve_ok := false;
   alloc := false;
   undefine new_port_tag;
-  tag_wait := false;
   if isundefined(port_tag) & core_op != 3 then
     for t: tag_t do
       if map[t].state = ACTIVE & map[t].key = core_key then
@@ -515,7 +523,6 @@ begin
         end;
       end;
       if !alloc then
-        tag_wait := true;
         -- evict an ACTIVE entry that the port does not hold
         for t: tag_t do
           if map[t].state = ACTIVE & map[t].key != core_key then
@@ -601,9 +608,13 @@ begin
     nxt_s3.ltag := s2.ltag;
     nxt_s3.key := s2.key;
     nxt_s3.hit := match;
+
+    -- a hit no longer holds its tag
     if match then
       nxt_s3.ekey := hitkey;
       nxt_s3.stale := hitstale;
+      undefine nxt_s3.piece;
+      undefine nxt_s3.ltag;
     end;
   end;
 
@@ -816,7 +827,7 @@ begin
   -- A context that was idle goes to a waiting miss
   if walk_was_idle then
     for i: id_t do
-      if walk.state = IDLE & miss[i].state = WAITING then
+      if walk.state = IDLE & miss[i].state = WAITING & !miss[i].behind then
         walk.state := READ;
         walk.piece := miss[i].piece;
         walk.ltag := miss[i].ltag;
@@ -836,9 +847,25 @@ begin
     end;
   end;
 
+  -- Age order of the misses still waiting
+  waiting := 0;
+  for i: id_t do
+    if miss[i].state = WAITING then
+      waiting := waiting + 1;
+    else
+      undefine miss[i].behind;
+    end;
+  end;
+  if waiting = 1 then
+    for i: id_t do
+      if miss[i].state = WAITING then miss[i].behind := false; end;
+    end;
+  end;
+
   -- New miss written at the end of cycle 3
   if new_miss then
     miss[s3.id].state := WAITING;
+    miss[s3.id].behind := waiting > 0;
     miss[s3.id].piece := s3.piece;
     miss[s3.id].ltag := s3.ltag;
     miss[s3.id].key := s3.key;
@@ -852,6 +879,7 @@ begin
     e.mine := false;
     push_queue(e);
     eng := E_PROBE_WAIT;
+    undefine eng_mask;
   elsif eng = E_PROBE_WAIT & prb_done then
     eng := E_DRAIN;
     eng_count := DRAIN_CYCLES;
