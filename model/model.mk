@@ -3,7 +3,7 @@ MODEL_DIR := $(BUILD)/model
 MODELS := link pipeline
 RUMUR ?= rumur
 MODEL_CC ?= gcc
-MODEL_THREADS ?= 4
+MODEL_THREADS ?= 2
 
 # the failed property or deadlock, which the trace tail may not reach
 MODEL_WHY = grep -h -m1 -E "failed|[Dd]eadlock" $(MODEL_DIR)/$$m.log || true
