@@ -456,7 +456,9 @@ begin
     split_tag := walk.ltag;
   end;
 
-  -- Engine starts a command: scope, retirement and walk marks in one cycle
+  -- Engine scope step. It stands for the start cycle and the scope cycle
+  -- together: the split flags read here are those registered at the end of
+  -- the start cycle, which is what the registered retire decision counts.
   if start then
     for t: tag_t do
       scope[t] := covers(cmd_kind, cmd_key, t);
