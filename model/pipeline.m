@@ -296,7 +296,7 @@ end;
 -- One clock cycle. The ruleset parameters are the inputs of the cycle:
 -- what the core asks for, what the OS agent does, whether the engine takes
 -- the queued command, whether the memory returns the outstanding read, and
--- the replacement victim.
+-- the victim of a fill into a full set.
 ruleset
   core_op: 0..3;        -- 0 idle, 1 lookup piece A, 2 lookup piece B, 3 context switch
   os_op: 0..5;          -- 0 idle, 1..2 VA edit and fence, 3..4 ASID, 5 flush-all
@@ -309,7 +309,7 @@ rule "cycle"
   & (!start | (cmd_valid & eng = E_IDLE))
   & (!mem | walk.state = READ)
   & (core_op != 2 | core_key = SPLIT_KEY)
-  & (victim = 0 | (set_a[0].valid & set_a[1].valid))
+  & (victim = 0 | (set_a[0].valid & set_a[1].valid & qphase = 3))
 ==>
 var
   hold_now: tagmask_t;
@@ -907,7 +907,15 @@ begin
       map[t].state := FREE;
     end;
   end;
-  hold_reg := hold_now;
+  -- Only a RETIRED tag's hold is read in the next cycle
+  for t: tag_t do
+    hold_reg[t] := hold_now[t] & (map[t].state = RETIRED | !FLUSH_SWEPT_AT_DRAIN);
+  end;
+
+  -- A dropped read restarts clean, so its staleness is idle
+  if walk.state = READ then
+    if walk.drop then walk.stale := false; end;
+  end;
 
   -- Core port register
   if core_op = 3 then
