@@ -29,17 +29,23 @@ counterexample, and when a verifier exits non-zero. It is not part of CI.
    * - ``model/link.m``
      - 2,473,022
      - 13,500,444
-     - 82 s (4 threads)
+     - 218 s
    * - ``model/pipeline.m``
-     - 5,709,162
-     - 41,835,563
-     - 692 s (2 threads)
+     - 1,653,340
+     - 12,385,156
+     - 440 s
 
-Both figures come from one run of ``make model`` with two verifier threads
-(``MODEL_THREADS``, 2 by default) on a shared 8-core host under load, so a
-quiet host is faster. A model must finish within five minutes on two
-threads, or be cut down. The pipeline model is cut down as its section below
-says.
+The figures come from ``make model`` with two verifier threads
+(``MODEL_THREADS``, 2 by default), the pipeline row from a second run with
+``MODELS=pipeline``, on a shared 8-core host with a load average of about 26.
+A model must finish within five minutes on two threads, or be cut down. The
+pipeline model was cut down as its section below says, but in this run it
+still took more than five minutes, so that limit is not met. The cut took
+the model from 5,709,162 states, with the design constants of the earlier
+engine, to 1,653,340. The first step of the cut (the request IDs and most
+idle fields) gave 1,889,520 states in 357 s in another ``make model`` run on
+the same host, so the time depends on the host's load as much as on the
+states.
 
 Each model states the no-stale property as an assertion that the verifier
 evaluates in every state it reaches. In the link model it is checked when an
@@ -52,9 +58,9 @@ copy of the models with one fault planted in each: a link engine that
 acknowledges a remote command without applying it, and a drain of two cycles
 instead of three in the pipeline model. Each run stopped on its no-stale
 assertion, the link model after 2,351 states and the pipeline model after
-1,137,341 states (105 s on one thread, with the three-cycle lookup pipeline
-described below), and the verifier exited with an error, which fails
-``make model``.
+595,913 states (263 s on one thread, on a copy of the model as cut down
+below, built with the options of ``make model``), and the verifier exited
+with an error, which fails ``make model``.
 
 Each model keeps its design choices as constants at the top of the file.
 Changing them as the counterexample tables below say, and running the model
@@ -325,16 +331,24 @@ The cut is in how states are counted:
   value. A lookup takes the first free ID, which is exact, because two free
   IDs appear nowhere else in the state. The walk context goes to the oldest
   waiting miss, as in the design, and each waiting miss records whether
-  another one has waited longer.
-* Fields that no rule reads in a state are undefined there, so that two states
-  that differ only in them are one state: the command fields once the engine
-  has started, the engine's mask once the probe is queued or the command
-  retires, its retire and flush flags once used, and the local tag and piece
-  of a hit in cycle 3, because a hit holds no tag. A flag that no rule read
-  (the port waiting for a tag) was removed.
+  another one has waited longer. Before the cut it went to the lower ID.
+* Fields that no rule reads in a state are undefined there or held at a
+  fixed value, so that two states that differ only in them are one state:
+  the command fields once the engine has started, the engine's mask once
+  the probe is queued or the command retires, its retire and flush flags once used, the local tag and piece of
+  a hit in cycle 3 (a hit holds no tag), the staleness of a walk read that
+  will be dropped, and the registered hold of a tag that is not RETIRED,
+  because the map reads only a RETIRED tag's hold. With
+  ``FLUSH_SWEPT_AT_DRAIN`` false a tag can be freed in its retirement cycle,
+  so there every hold is kept. A flag that no rule read (the port waiting for
+  a tag) was removed.
+* The victim way is an input only in a cycle in which a fill writes a full
+  set. This changes no state, and saves the rule firings that repeated every
+  other cycle once for each way.
 
 The figure in the table under Running the models is for the model after the
-cut. The counterexamples below were all found again after it.
+cut, which still runs past five minutes on a loaded host. A further cut was
+not made. The counterexamples below were all found again after the cut.
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
@@ -345,13 +359,20 @@ worst case.
 
 The hold masks are registered, so the map sees the holders of the previous
 cycle. The model found no case in which that is too late, provided a flush
-counts as a finished sweep only at its drain step.
+counts as a finished sweep only at its drain step. The model counts it in
+the first drain cycle and the design when the engine completes, two cycles
+later. Freeing later is safe, because nothing takes a RETIRED tag.
 
 The drain length had to be worked out in cycles. A lookup accepted in the
 cycle of a retirement or of the last probe clear still uses the old tag or
-the old set, and its response is valid three cycles later. The acknowledge
-must come after that response, so it is asserted in the fourth cycle after
-the retirement or the last probe clear, or later.
+the old set, and its response is valid three cycles later. That response
+may arrive in the same cycle as the L1 broadcast that covers it, because the
+L1 installs it first (interface specification, L1 invalidation broadcast),
+so the engine completes in the third cycle after the retirement or the last
+probe clear. The model's acknowledge stands for the first cycle after that
+completion, in which every response must already be fresh. A
+``DRAIN_CYCLES`` of 3 is the design's drain, and 2 would complete a cycle
+before that response.
 
 The engine takes the retire decision in the start cycle and registers it,
 and applies the scope one cycle later. The model folds the two cycles into
@@ -367,11 +388,13 @@ scopes a cycle later and covers such a tag too. That tag has no entry, walk
 or lookup from before the accept, so leaving it out hides nothing, and
 covering it only retires or probes a fresh tag.
 
-For the split race, either the restart marks in the scope cycle or a split
-bypass into the scope cycle is enough. The design has the marks. With the
-marks a cycle late as well, the model fails on the no-stale assertion (see
-the counterexamples below). The earlier design with both passed too, but
-that has not been run since the cut.
+For the split race, the restart marks in the scope cycle are enough, and the
+design has them. With the marks a cycle late as well, the model fails on the
+no-stale assertion (see the counterexamples below). A split bypass into the
+scope cycle alone was enough in a run made before the slice gained its input
+registers (2,910,722 states without an error), and the earlier design with
+both bypass and marks passed ``make model`` before the cut. Neither has been
+run since.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -384,11 +407,11 @@ Counterexamples
      - Counterexample
      - Rule it led to
    * - ``DRAIN_CYCLES`` below 3
-     - An ASID fence starts in the cycle a lookup with the old tag is
-       accepted. The lookup hits the old entry in cycle 2 and its response
-       is valid in the cycle of the acknowledge.
-     - The acknowledge comes at least four cycles after the retirement or
-       the last probe clear.
+     - An ASID fence reaches its scope cycle in the cycle a lookup with the
+       old tag is accepted. The lookup hits the old entry in cycle 2 and its
+       response is valid in the cycle after the engine completes.
+     - The engine completes in the third cycle after the retirement or the
+       last probe clear, or later.
    * - ``RESOLVE_SKIPS_RETIRING``
      - A flush-all retires the tag that the port's resolve finds in the same
        cycle. The port loads a RETIRED tag, issues a lookup under it, and the
@@ -416,6 +439,40 @@ Counterexamples
        hits (second plan review, the split race).
      - The retirement and the restart marks share the scope cycle, and the
        retire decision counts a split reported in the start cycle.
+
+Each counterexample was found again on a copy of the model after the cut,
+with one constant flipped, one verifier thread and the options of
+``make model``. The first failure the verifier reports can be an earlier
+symptom of the same fault than the one described above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Constant flipped
+     - First failure reported
+     - States
+     - Time
+   * - ``DRAIN_CYCLES`` 2
+     - stale translation after the acknowledge
+     - 595,913
+     - 263 s
+   * - ``RESOLVE_SKIPS_RETIRING`` false
+     - the port holds only ACTIVE tags
+     - 29
+     - 0 s
+   * - ``LOOKUPS_HOLD_TAGS`` false
+     - read of an undefined value, the key of a FREE tag read by a walk
+     - 3,380
+     - 1 s
+   * - ``FLUSH_SWEPT_AT_DRAIN`` false
+     - tag reused while still held
+     - 278
+     - 0 s
+   * - ``MARK_IN_SCOPE_CYCLE`` false
+     - stale translation after the acknowledge
+     - 1,057,271
+     - 206 s
 
 Tests from the counterexamples
 ------------------------------
