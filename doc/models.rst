@@ -40,7 +40,8 @@ The figures come from ``make model`` with two verifier threads
 ``MODELS=pipeline``, on a shared 8-core host with a load average of about 26.
 A model must finish within five minutes on two threads, or be cut down. The
 pipeline model was cut down as its section below says, but in this run it
-still took more than five minutes, so that limit is not met. The cut took
+still took more than five minutes (a repeat run took 461 s), so that limit
+is not met. The cut took
 the model from 5,709,162 states, with the design constants of the earlier
 engine, to 1,653,340. The first step of the cut (the request IDs and most
 idle fields) gave 1,889,520 states in 357 s in another ``make model`` run on
@@ -463,16 +464,16 @@ symptom of the same fault than the one described above.
      - 0 s
    * - ``LOOKUPS_HOLD_TAGS`` false
      - read of an undefined value, the key of a FREE tag read by a walk
-     - 3,380
-     - 1 s
+     - 3,084
+     - 0 s
    * - ``FLUSH_SWEPT_AT_DRAIN`` false
      - tag reused while still held
      - 278
      - 0 s
    * - ``MARK_IN_SCOPE_CYCLE`` false
      - stale translation after the acknowledge
-     - 1,057,271
-     - 206 s
+     - 946,243
+     - 333 s
 
 Tests from the counterexamples
 ------------------------------
