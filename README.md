@@ -85,7 +85,7 @@ Top-level figures come from the default build against the memory model with 150-
 | SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 507 s) | `make formal` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
 | No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU | `make formal-nostale.bmc` |
-| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | not proved: the induction fails on the sweep invariant (see Known issues), 8 s and 13 s CPU | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
+| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 10 s and 67 s CPU | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 2,001 s (33 minutes), 10,496 s CPU | `bash .ci/run` |
@@ -119,12 +119,10 @@ None of the items below is a known data corruption or hang of the block.
 | open item | CI time | A whole `bash .ci/run` takes 33 minutes on 8 CPUs (verification plan, CI steps), a little over the half-hour aim, and needs about 175 CPU-minutes, so two CPUs would take at least 88 minutes. The coverage pass of every test takes 105 of those CPU-minutes and the formal proofs with the mutant rows 64. A run pinned to two CPUs was made only while the machine ran several other jobs, where its steps reached their limits, so the two-CPU figure has not been measured. |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
-| failing proof | `nostale_tags` | The tag-life proof does not close on this RTL, because its sweep invariant is false. A flush-all credits the tags it cleared in the cycle it completes, except tags in the mask of a running sweep, but `sweep_mask` is still zero in the cycle the scrubber starts a sweep. A tag that the new sweep takes into its mask can then be credited by the flush as well, and it is freed while that sweep still holds it in its mask (`make formal-nostale_tags.bmc` reaches this at step 13). If the tag is handed out again, filled into a set the sweep has passed and retired again before the sweep ends, the sweep's done credits it and frees it with that way still valid. That last part is reasoning: no trace shows it yet. In a copy of the tree where the flush credits tags only while a sweep runs and only outside its mask (one line of the tag map), `prove` and `prove2` pass. |
-| verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds the planted faults that show at step 17 (a tag never retired) and step 23 (a probe that never clears). A sweep that never clears shows only at step 29, after the tag is freed and handed out again, and that path is left to the tag-life job `nostale_tags`, which fails on the present RTL (failing proof above), so until it passes the case is caught only in simulation, by `abt_nostale_sva` and the slice assertion `a_scrub_clears`. The tag-life invariants have no simulation twin yet. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
-| failing test | `tb-random_single_s2` | The core port's checker `a_walk_hold` requires a walk answer offered on `wr_valid` to stay until `wr_ack`, but the miss table withdraws a waiting answer in the cycle a restart mark covers its walk, as its own checker `a_response_held` allows. Since the slice gained its input registers, misses reach the table a cycle later, and with seed 108 a restart mark lands on a waiting answer of core 1 at cycle 51,890. The withdrawal is intended, so the two checkers disagree, and no wrong response was seen. The test passes with the same seed on the tree before this change. |
+| verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds the planted faults that show at step 17 (a tag never retired) and step 23 (a probe that never clears). A sweep that never clears shows only at step 29, after the tag is freed and handed out again, and that path is left to the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag. In simulation the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch it. The tag-life invariants have no simulation twin yet. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | failing test | `tb-reset_during_sync` | At cycle 23,140 an inbound link command that waits for the engine (`lr_valid` without `lr_ready`) disappears, and the link checker `a_lr_stable` and the engine checker `a_lr_hold` fire. `lr_valid` follows the remote side's flit valid, and the remote cluster model withdraws its flit when it restarts, which is the likely cause (not confirmed from a trace). Since the slice gained its input registers, a fill holds the maintenance queue a cycle longer and commands by address last longer, so the command waits into the remote reset. The test passes with the same seed on the tree before this change. Not analysed further. |
-| open item | lookup result path | The slice result leaves the slice unregistered in cycle 2, and the core port decides from `res_hit` in the same cycle whether a walk or fence answer may take the response slot. That decision drives `wr_ack` into the miss table, so one path runs from the macro outputs through the way compare and the wire to the core port and on to the miss table's response state. `make synth` has not been run on this tree, so the path has not been timed. |
-| open item | lookup pipeline review | The lookup pipeline was rearranged (the slice registers its grants and compares in cycle 2, misses are registered before the miss table), which changes the architecture. It has not had a design review of its own, and the design review table does not cover it yet. Two rows there name the old cycles (R4, lookups in cycles 0 to 2 hold their tag, and R9, the 8:1 select in cycle 1). |
+| open item | pipeline model time | The Murphi pipeline model takes 440 to 461 s on two threads on a loaded machine (`make model`), past the five-minute limit, after request IDs became a scalarset and idle fields were cut (Aberlour-TLB formal models, Pipeline model). Further cuts are listed there and have not been made. |
+| open item | link inbound command | An inbound remote command is offered to the engine straight from the link's address flit, so the block input reaches the engine's start cycle, and a reset of the remote cluster can withdraw a command that waits for the engine. The engine then picks another source, which the interface specification (Cross-cluster link, Restart) now states, and the link checkers allow only that withdrawal. A one-command inbound buffer in `abt_xlink` that takes the block input off the engine's path was tried and is not merged: its link proof (`xlink.both`) did not close and two top-level tests had not passed on it. |
 | verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
