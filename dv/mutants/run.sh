@@ -28,57 +28,65 @@ copy_tree() {
     xargs -0 cp --parents -t "$1" 2>/dev/null)
 }
 
+# Runs a command with its output to a log, and prints its exit status and CPU
+# time (user plus system) in seconds
+timed() {
+  local log=$1 cpu TIMEFORMAT=%U+%S
+  shift
+  cpu=$( { time "$@" >"$log" 2>&1; echo "status $?" >"$log.status"; } 2>&1 | awk -F+ '{ print $1 + $2 }')
+  echo "$(sed -n 's/^status //p' "$log.status") $cpu"
+  rm -f "$log.status"
+}
+
 # Prints pass, fail (a kill), no-build, time-out or no-verdict, and the CPU
-# time of the run in seconds
+# times of the run and of the build in seconds
 run_test() {
-  local dir=$1 test=$2 log=$3 status cpu TIMEFORMAT=%U+%S
-  timeout -k 30 "${MUTANT_BUILD_TIMEOUT:-1800}" make -C "$dir" -s --no-print-directory "bin-$test" \
-    BUILD="$cov_build" COVERAGE=1 >"${log%.log}.build.log" 2>&1
-  status=$?
+  local dir=$1 test=$2 log=$3 status cpu build
+  read -r status build < <(timed "${log%.log}.build.log" timeout -k 30 "${MUTANT_BUILD_TIMEOUT:-1800}" \
+    make -C "$dir" -s --no-print-directory "bin-$test" BUILD="$cov_build" COVERAGE=1)
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-    echo time-out 0
+    echo time-out 0 "$build"
     return
   elif [ "$status" -ne 0 ]; then
-    echo no-build 0
+    echo no-build 0 "$build"
     return
   fi
-  cpu=$( { time timeout -k 30 "${MUTANT_TIMEOUT:-1200}" make -C "$dir" -s --no-print-directory "$test" \
-    BUILD="$cov_build" COVERAGE=1 >"$log" 2>&1; echo "status $?" >"$log.status"; } 2>&1 | awk -F+ '{ print $1 + $2 }')
-  status=$(sed -n 's/^status //p' "$log.status")
-  rm -f "$log.status"
+  read -r status cpu < <(timed "$log" timeout -k 30 "${MUTANT_TIMEOUT:-1200}" \
+    make -C "$dir" -s --no-print-directory "$test" BUILD="$cov_build" COVERAGE=1)
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-    echo time-out "$cpu"
+    echo time-out "$cpu" "$build"
   elif grep -q '^TEST FAIL\|Assertion failed' "$log"; then
-    echo fail "$cpu"
+    echo fail "$cpu" "$build"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASS' "$log"; then
-    echo pass "$cpu"
+    echo pass "$cpu" "$build"
   else
-    echo no-verdict "$cpu"
+    echo no-verdict "$cpu" "$build"
   fi
 }
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6 kill=$7 status=$8
-  local src="$out/$id/src" start=$SECONDS verdict=survived by=- at result cpu=0
-  if [ "$status" = waived ]; then
-    echo "$id	waived	-	0	0"
-    return
-  fi
-  rm -rf "${out:?}/$id"
-  copy_tree "$src"
+  local src="$out/$id/src" start=$SECONDS verdict=survived by=- at result cpu=0 build=0
 
   # The row's text at the matching line nearest to the one it was drawn from
   at=$(OLD="$old" LINE="$line" awk '{ text = $0; sub(/^[ \t]+/, "", text) }
     text == ENVIRON["OLD"] { d = NR - ENVIRON["LINE"]; d = d < 0 ? -d : d
       if (found == "" || d < best) { best = d; found = NR } }
-    END { print found }' "$src/$file")
-  if [ -z "$at" ]; then
-    echo "$id	gone	-	0	0"
+    END { print found }' "$root/$file" 2>/dev/null)
+  [ -z "$at" ] || [ "$at" = "$line" ] || echo "$id $file $line $at" >"$out/$id.moved"
+  if [ "$status" = waived ]; then
+    echo "$id	waived	-	0	0	0"
     return
   fi
+  if [ -z "$at" ]; then
+    echo "$id	gone	-	0	0	0"
+    return
+  fi
+  rm -rf "${out:?}/$id"
+  copy_tree "$src"
   OLD="$old" NEW="$new" LINE="$at" perl -pi -e 'if ($. == $ENV{LINE}) { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$src/$file"
   if cmp -s "$root/$file" "$src/$file"; then
-    echo "$id	not-applied	-	0	0"
+    echo "$id	not-applied	-	0	0	0"
     return
   fi
 
@@ -96,7 +104,7 @@ run_one() {
   fi
 
   for test in ${tests//,/ }; do
-    read -r result cpu < <(run_test "$src" "$test" "$out/$id.$test.log")
+    read -r result cpu build < <(run_test "$src" "$test" "$out/$id.$test.log")
     case $result in
       pass) ;;
       fail) verdict=killed by=$test; break ;;
@@ -105,9 +113,9 @@ run_one() {
   done
   rm -rf "${src:?}/$cov_build"
   [ "$verdict" != killed ] || rm -rf "${out:?}/$id"
-  echo "$id	$verdict	$by	$((SECONDS - start))	$cpu"
+  echo "$id	$verdict	$by	$((SECONDS - start))	$cpu	$build"
 }
-export -f copy_tree run_test run_one
+export -f copy_tree timed run_test run_one
 export root build out mode cov_build skip
 
 rows=$(tail -n +2 "$table" | awk -F'\t' -v filter="${MUTANT_FILTER:-.}" '$2 ~ filter')
@@ -141,10 +149,22 @@ if [ -s "$out/baseline.txt" ]; then
   exit 1
 fi
 
+rm -f "$out"/*.moved
+cache=$(command -v ccache)
+[ -z "$cache" ] || ccache -z >/dev/null
 cut -f1-3,5-9 <<<"$rows" | tr '\t\n' '\0\0' | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ |
   sort | tee "$out/results.tsv"
 
 total=$(wc -l <"$out/results.tsv")
+
+# Rows whose text now sits on another line, so that the table can be set right
+cat "$out"/*.moved 2>/dev/null | sort | while read -r id file line at; do
+  echo "mutants: $id text moved in $file from line $line to $at"
+done
+if [ -n "$cache" ]; then
+  ccache --print-stats | awk -F'\t' '$1 ~ /_cache_hit$/ { hit += $2 } $1 == "cache_miss" { miss = $2 }
+    END { printf "mutants: the compiler cache served %d of %d compiles\n", hit, hit + miss }'
+fi
 for verdict in killed equivalent waived; do
   echo "mutants: $(grep -c "	$verdict	" "$out/results.tsv") of $total $verdict"
 done

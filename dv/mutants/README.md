@@ -37,10 +37,12 @@ the table only if its mutant does not build or its line is gone, and later draws
 without a `kill` test runs all of its tests in CI as well.
 `MUTANT_FILTER` (a regular expression on the file column) picks rows, and `MUTANT_JOBS` sets how many rows
 run at once (`NPROC`, or all CPUs, by default). Results go to `mutants/results.tsv` in the build folder, one line a row
-with its verdict, the test that decided it, the row's time and the CPU time of that test's run, in seconds.
+with its verdict, the test that decided it, the row's time, and the CPU time of that test's run and of its build, in
+seconds. The run also prints how many compiles the compiler cache served.
 
 `run.sh` finds a row by its text, at the matching line nearest the recorded one, so lines that moved still
-count. A row whose text no longer appears is reported as `gone`. Every test that the selected rows name must
+count, and it prints each row whose text has moved with its file, recorded line and found line, so that the
+`line` column can be set right. A row whose text no longer appears is reported as `gone`. Every test that the selected rows name must
 first pass on the unmutated tree, because a test that already fails proves nothing about a mutant. CI takes
 these verdicts from its coverage pass, and a run outside CI runs the tests first. Then each row gets its own
 copy of the tree with the fault applied.
