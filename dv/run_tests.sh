@@ -6,21 +6,23 @@ jobs=${TEST_JOBS:-${NPROC:-$(nproc)}}
 mkdir -p "$build/logs"
 
 run_one() {
-  local target=$1 log="$build/logs/$1.log" start=$SECONDS
-  if timeout -k 30 "${TEST_TIMEOUT:-1800}" make -s --no-print-directory "$target" >"$log" 2>&1 &&
-    grep -q '^TEST PASS' "$log" && ! grep -q '^TEST FAIL' "$log"; then
-    echo "PASS $target $((SECONDS - start))"
+  local target=$1 log="$build/logs/$1.log" start=$SECONDS cpu TIMEFORMAT=%U+%S
+  cpu=$( { time timeout -k 30 "${TEST_TIMEOUT:-1800}" make -s --no-print-directory "$target" >"$log" 2>&1
+    echo "status $?" >"$log.status"; } 2>&1 | awk -F+ '{ printf "%.0f", $1 + $2 }')
+  if grep -qx 'status 0' "$log.status" && grep -q '^TEST PASS' "$log" && ! grep -q '^TEST FAIL' "$log"; then
+    echo "PASS $target $((SECONDS - start)) $cpu"
   else
-    echo "FAIL $target $((SECONDS - start))"
+    echo "FAIL $target $((SECONDS - start)) $cpu"
   fi
+  rm -f "$log.status"
 }
 export -f run_one
 export build
 
-# The coverage report reads the verdicts from the results file, and the run
-# times (s) go to the log
+# The coverage report reads the verdicts from the results file, and the wall
+# and CPU times (s) go to the log
 timed=$(printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort)
-awk '{ printf "%-4s %-40s %6s s\n", $1, $2, $3 }' <<<"$timed"
+awk '{ printf "%-4s %-40s %6s s %6s s CPU\n", $1, $2, $3, $4 }' <<<"$timed"
 results=$(cut -d' ' -f1,2 <<<"$timed")
 echo "$results" >"$build/results.txt"
 grep -h '^FIGURE' "$build"/logs/*.log 2>/dev/null | sort -u
