@@ -84,10 +84,13 @@ elab-%:
 lint-elab:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target lint elab
 
-# Every binary first, with all compile jobs under one -j. A build that fails
-# here fails each of its tests below.
+# Every binary first, with all compile jobs under one -j, and the CPU time of
+# each build. A build that fails here fails each of its tests below.
 bins:
-	@$(MAKE) --no-print-directory -s -k -j$(NPROC) $(TEST_BINS)
+	@$(MAKE) --no-print-directory -s -k -j$(NPROC) $(TEST_BINS:%=bin-time-%)
+
+$(TEST_BINS:%=bin-time-%): bin-time-%:
+	+@TIMEFORMAT="build $*: %0R s, %0U s user and %0S s system CPU"; time $(MAKE) --no-print-directory -s $*
 
 # The longest runs start first, so that none of them is left running alone
 # at the end
@@ -96,7 +99,7 @@ TEST_FIRST := tb-shootdown_bound_full_load tb-reset_in_traffic tb-shootdown_boun
 TEST_ORDER = $(filter $(TEST_FIRST),$(TOP_TESTS)) $(UNIT_TESTS) $(filter-out $(TEST_FIRST),$(TOP_TESTS))
 
 test:
-	@$(MAKE) --no-print-directory bins || true
+	@TIMEFORMAT="bins: %0R s, %0U s user and %0S s system CPU"; time $(MAKE) --no-print-directory bins || true
 	@bash dv/run_tests.sh $(TEST_ORDER)
 
 clean:
