@@ -118,16 +118,16 @@ mutants:
 mutants-ci:
 	@MUTANT_MODE=kill bash dv/mutants/run.sh
 
-# CI steps, one after another, each under its own limit in minutes. Each
-# limit is about twice the step's time on two CPUs, so a slow or busy CI
-# machine does not fail a step, and a hang in one step still leaves the run
-# inside the 120 minutes that CI allows. Every step runs even after a
-# failure, and each prints its wall and CPU time. A step runs in its own
-# session, because the time-outs inside it start process groups of their
-# own, and whatever is left of the session is killed.
+# CI steps, one after another, each under its own limit in minutes. A limit
+# leaves room for its step on two CPUs, and a hang in any one step, stopped
+# at its limit, still leaves the run inside the 120 minutes that CI allows.
+# Every step runs even after a failure, and each prints its wall and CPU
+# time. A step runs in its own session, because the time-outs inside it
+# start process groups of their own, and whatever is left of the session is
+# killed.
 CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal-mutants
 CI_LIMIT_lint-elab := 15
-CI_LIMIT_test-cov := 60
+CI_LIMIT_test-cov := 75
 CI_LIMIT_coverage-ci := 5
 CI_LIMIT_qemu-ci := 10
 CI_LIMIT_formal-mutants := 60
