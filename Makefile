@@ -118,6 +118,11 @@ mutants:
 mutants-ci:
 	@MUTANT_MODE=kill bash dv/mutants/run.sh
 
+# M08 misses most of the compiler cache, and M23 and M14 have the longest
+# kill runs, so these rows start first
+MUTANT_FIRST ?= M08 M23 M14
+export MUTANT_FIRST
+
 # CI steps, one after another, each under its own limit in minutes. A limit
 # leaves room for its step on two CPUs, and a hang in any one step, stopped
 # at its limit, still leaves the run inside the 120 minutes that CI allows.

@@ -118,7 +118,10 @@ run_one() {
 export -f copy_tree timed run_test run_one
 export root build out mode cov_build skip
 
-rows=$(tail -n +2 "$table" | awk -F'\t' -v filter="${MUTANT_FILTER:-.}" '$2 ~ filter')
+# Rows named in MUTANT_FIRST start first, so that no long row is left running
+# alone at the end
+rows=$(tail -n +2 "$table" | awk -F'\t' -v filter="${MUTANT_FILTER:-.}" -v first=" ${MUTANT_FIRST:-} " \
+  '$2 ~ filter { at = index(first, " " $1 " "); print (at ? at : length(first)) "\t" $0 }' | sort -s -n -k1,1 | cut -f2-)
 [ -n "$rows" ] || { echo "mutants: no row matches"; exit 1; }
 count=$(wc -l <<<"$rows")
 

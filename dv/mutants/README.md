@@ -35,8 +35,8 @@ the table only if its mutant does not build or its line is gone, and later draws
 `make mutants` runs every row against its `tests` in order, and `make mutants-ci` runs every row against its
 `kill` test only, which is what CI does, beside the formal proofs in its `formal-mutants` step. A row
 without a `kill` test runs all of its tests in CI as well.
-`MUTANT_FILTER` (a regular expression on the file column) picks rows, and `MUTANT_JOBS` sets how many rows
-run at once (`NPROC`, or all CPUs, by default). Results go to `mutants/results.tsv` in the build folder, one line a row
+`MUTANT_FILTER` (a regular expression on the file column) picks rows, `MUTANT_JOBS` sets how many rows
+run at once (`NPROC`, or all CPUs, by default), and the rows named in `MUTANT_FIRST` start ahead of the others. Results go to `mutants/results.tsv` in the build folder, one line a row
 with its verdict, the test that decided it, the row's time, and the CPU time of that test's run and of its build, in
 seconds. The run also prints how many compiles the compiler cache served.
 
