@@ -4,7 +4,7 @@ LTAG_MAP_RTL := rtl/abt_rr_arbiter.v rtl/abt_ltag_lru.v rtl/abt_ltag_map.v
 LTAG_MAP_TB := dv/sva/abt_ltag_map_sva.sv dv/unit/ltag_map/tb_ltag_map.sv
 LTAG_MAP_FLAGS := $(VL_EXE) --assert -Wno-fatal -Wno-lint -Wno-style -O2 -Irtl \
   --top-module tb_ltag_map --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -CFLAGS -O1 $(COV_VFLAGS)
+  $(COV_VFLAGS)
 
 $(LTAG_MAP_DIR)/Vtb_ltag_map: $(LTAG_MAP_RTL) $(LTAG_MAP_TB) dv/unit/ltag_map/unit.mk
 	@mkdir -p $(@D)
