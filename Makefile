@@ -29,6 +29,10 @@ VL_EXE := --main --exe --timing --output-groups 0
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
+# ccache stores Verilator's precompiled header only with this sloppiness.
+# Without it each mutant copy compiles a header of its own, whose bytes differ
+# from the coverage pass's, and no compile that includes it is served.
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 VL_OPT ?= -O1
 VL_MAKE = $(MAKE) --no-print-directory -s OBJCACHE=$(OBJCACHE) OPT_FAST=$(VL_OPT)
 

@@ -55,7 +55,8 @@ running tests, and rows marked `waived` are not run.
 
 A mutant is built exactly like the coverage pass, with the RTL instrumented and assertions on, and its copy
 keeps the build folder at the same place in its tree. Verilator writes one C++ file per split
-(`--output-groups 0`), and ccache (`OBJCACHE=ccache`, cache under the build folder) then serves every
+(`--output-groups 0`), and ccache (`OBJCACHE=ccache`, cache under the build folder, with the `pch_defines` and `time_macros`
+sloppiness that it needs to store Verilator's precompiled header) then serves every
 compile that the mutant leaves unchanged from the coverage pass's own builds, so a top-level mutant only
 runs Verilator and compiles the few splits that hold its line. Without ccache on the path the runs still
 work, at full build time.
