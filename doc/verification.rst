@@ -1008,7 +1008,7 @@ time and its CPU time.
      - 15
    * - ``test-cov``
      - every unit and top-level test, once, on coverage builds
-     - 60
+     - 75
    * - ``coverage-ci``
      - the coverage report and its targets, from the data of ``test-cov``
      - 5
@@ -1020,47 +1020,79 @@ time and its CPU time.
        against their ``kill`` tests, the two side by side
      - 60
 
-Each limit is about twice the step's time on two CPUs, and well under the
-120 minutes that CI allows, so a slow CI machine does not fail a step while
-a hung step still fails on its own and leaves the run inside the limit. A
-step that reaches its limit fails, and whatever is left of its session is
-killed. Formal and the mutants share a step because the longest proof
-(``xlink.both``, 8 to 15 CPU-minutes) runs on one CPU, and the mutant
+Each limit was set to leave room for its step on two CPUs, and a hang in
+any one step, stopped at its limit, still leaves the run inside the
+120 minutes that CI allows. A step that reaches its limit fails, and whatever is left of its
+session is killed. Formal and the mutants share a step because the longest
+proof (``xlink.both``, 8 to 15 CPU-minutes) runs on one CPU, and the mutant
 builds use the others meanwhile.
 
-A whole ``bash .ci/run`` in a clean clone with an empty ``HOME`` on an
-8-CPU machine took these times (the install step found every package in
-place):
+Two whole runs were timed, each in a clean clone. The first ran with an
+empty ``HOME`` on all eight CPUs of a machine, on an earlier tree, and its
+install step found every package in place. The second ran on commit bba1acd, pinned
+to two CPUs of an 8-CPU machine while other jobs ran on the other six. Its
+parent process ended without a message while ``test-cov`` ran, and that step
+ran on to its end in its own session. The last three steps were then run by
+``make ci`` with ``CI_STEPS`` set to them, in the same clone, on the same two
+CPUs and from the data of that ``test-cov``. Because ``test-cov`` did not
+print its own CPU time, the table gives the sum of the build and run times
+that it printed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 20
+   :widths: 24 19 19 19 19
 
    * - Step
-     - Wall (s)
-     - CPU (s)
+     - 8 CPUs, wall (s)
+     - 8 CPUs, CPU (s)
+     - 2 CPUs, wall (s)
+     - 2 CPUs, CPU (s)
+   * - install
+     -
+     -
+     - 16
+     -
    * - ``lint-elab``
      - 110
      - 292
+     - 156
+     - 294
    * - ``test-cov``
      - 972
      - 6,298
+     - 3,105
+     - 5,449
    * - ``coverage-ci``
+     - 4
+     - 4
      - 4
      - 4
    * - ``qemu-ci``
      - 39
      - 40
+     - 30
+     - 31
    * - ``formal-mutants``
      - 872
      - 3,862
+     - 3,600 (limit)
+     - not counted
    * - whole run
      - 2,001
      - 10,496
+     - 6,911
+     - 5,778 without ``formal-mutants``
 
-The run needs about 175 CPU-minutes, so two CPUs would take at least
-88 minutes. That is inside the 120-minute limit but over the half-hour aim,
-and a run on two CPUs has not been measured on a quiet machine.
+On eight CPUs the run took 33 minutes, a little over the half-hour aim. On
+two CPUs every step up to ``qemu-ci`` passed, and ``formal-mutants`` reached
+its 60-minute limit. Its proofs had all passed after 23 minutes
+(``xlink.both`` alone took 1,255 s), and 18 of the 30 mutant rows had
+finished. The first two top-level rows missed the compiler cache on every
+file and took 27 minutes each, because ccache did not store the precompiled
+header. The Makefile now sets the ccache sloppiness that stores it, and a
+two-CPU run with that setting has not been made. The failed run took
+115 minutes in all, inside the 120-minute limit because the stopped step was
+cut at its own limit.
 
 Status
 ------

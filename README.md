@@ -87,7 +87,7 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI) | `make formal-nostale.bmc2` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 2,001 s (33 minutes), 10,496 s CPU | `bash .ci/run` |
-| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not measured on a quiet machine; about 88 minutes or more from the CPU time above | `bash .ci/run` |
+| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | failed after 6,911 s (115 minutes), with `formal-mutants` stopped at its 60-minute limit. The other steps passed in 3,311 s and 5,778 s CPU. It ran on commit bba1acd, pinned to two CPUs of an 8-CPU machine while other jobs ran on the other six, and its last three steps ran in a second `make ci` (verification plan, CI steps) | `bash .ci/run` |
 
 The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The run took 1 hour 38 minutes on a shared machine, 79% of it in ABC, with a peak of 3.5 GB. It ran on the tree before the engine's start-cycle compare (see Known issues).
 
@@ -114,8 +114,8 @@ None of the items below is a known data corruption or hang of the block.
 | open item | `make pnr` | No unit has passed its layout with the current flow configuration and constraints, and `make pnr-check` fails. The layouts of the larger units need 11 to 15 GB each in detailed routing, so they run one at a time and take hours, and none of them reached sign-off in the time available. Figures so far (worst setup slack at the slow corner after global routing, before detailed routing): `abt_slice` +132.7 ps, laid out with 8 superpage entries instead of 32 because the full-size slice was stopped by the machine's memory at 24 GB in detailed routing; `abt_miss_table` +27.9 ps at four IDs per core and eight walk contexts, because the full table (115,000 cells) does not fit the memory of one layout; `abt_walker` +0.4 ps with its retirement pins placed together (-24.5 ps without); `abt_xbar` -8.9 ps and `abt_core_port` -13.6 ps after two attempts each, on the walk response valid to lookup valid path of the core port and the lookup payload of the crossbar. The crossbar's split has since moved, and re-timing its global-route result with the new split gives +13.7 ps, which only a new layout can confirm. The retirement chain (tag map, engine, walker) has no slack left to share, and the engine's `split_valid` to `rt_valid` path re-times at -2.9 ps. `abt_xlink` and `abt_scrubber` passed on an earlier tree and constraint set. The other units have not reached routing. |
 | open item | `make gate-test` | The gate-level test has not passed. Verilator 5.052 was stopped after 38 minutes (7.0 GB) on the 735,855-cell netlist before it had written any C++, because its module inlining slows down far faster than the cell count grows (a slice module takes a minute, the miss table module did not finish in eleven). `tb-smoke` did pass on a netlist with the synthesized core port and link units and RTL for the rest. Separately compiled blocks per unit (Verilator's hierarchical mode) have not been tried. |
 | open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` has not been run on the tree with it. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
-| open item | CI time | A whole `bash .ci/run` takes 33 minutes on 8 CPUs (verification plan, CI steps), a little over the half-hour aim, and needs about 175 CPU-minutes, so two CPUs would take at least 88 minutes. The coverage pass of every test takes 105 of those CPU-minutes and the formal proofs with the mutant rows 64. A run pinned to two CPUs was made only while the machine ran several other jobs, where its steps reached their limits, so the two-CPU figure has not been measured. |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
+| open item | CI time | A whole `bash .ci/run` takes 33 minutes on 8 CPUs (verification plan, CI steps), a little over the half-hour aim. On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` passed in 55 minutes, 52 of them in `test-cov`, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done, so the run failed after 115 minutes. The proofs of that step had passed after 23 minutes, and the mutant rows ran out of time (mutant build cost, below). |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. In the two-CPU run the cache served 71% of the mutant compiles, but the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header and each copy compiled a header of its own. The Makefile now sets the ccache sloppiness (`pch_defines`, `time_macros`) that stores it, and a CI run with that setting has not been measured. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked only to depth 24 from reset. Planted faults show at step 17 (a tag never retired), step 21 (a probe that never clears) and step 27 (a sweep that never clears), so the default depth misses the last, which the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch in simulation. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. |
 | verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
