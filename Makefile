@@ -29,6 +29,10 @@ VL_EXE := --main --exe --timing --output-groups 0
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
+# ccache stores Verilator's precompiled header only with this sloppiness.
+# Without it each mutant copy compiles a header of its own, whose bytes differ
+# from the coverage pass's, and no compile that includes it is served.
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 VL_OPT ?= -O1
 VL_MAKE = $(MAKE) --no-print-directory -s OBJCACHE=$(OBJCACHE) OPT_FAST=$(VL_OPT)
 
@@ -84,10 +88,13 @@ elab-%:
 lint-elab:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target lint elab
 
-# Every binary first, with all compile jobs under one -j. A build that fails
-# here fails each of its tests below.
+# Every binary first, with all compile jobs under one -j, and the CPU time of
+# each build. A build that fails here fails each of its tests below.
 bins:
-	@$(MAKE) --no-print-directory -s -k -j$(NPROC) $(TEST_BINS)
+	@$(MAKE) --no-print-directory -s -k -j$(NPROC) $(TEST_BINS:%=bin-time-%)
+
+$(TEST_BINS:%=bin-time-%): bin-time-%:
+	+@TIMEFORMAT="build $*: %0R s, %0U s user and %0S s system CPU"; time $(MAKE) --no-print-directory -s $*
 
 # The longest runs start first, so that none of them is left running alone
 # at the end
@@ -96,7 +103,7 @@ TEST_FIRST := tb-shootdown_bound_full_load tb-reset_in_traffic tb-shootdown_boun
 TEST_ORDER = $(filter $(TEST_FIRST),$(TOP_TESTS)) $(UNIT_TESTS) $(filter-out $(TEST_FIRST),$(TOP_TESTS))
 
 test:
-	@$(MAKE) --no-print-directory bins || true
+	@TIMEFORMAT="bins: %0R s, %0U s user and %0S s system CPU"; time $(MAKE) --no-print-directory bins || true
 	@bash dv/run_tests.sh $(TEST_ORDER)
 
 clean:
@@ -115,16 +122,21 @@ mutants:
 mutants-ci:
 	@MUTANT_MODE=kill bash dv/mutants/run.sh
 
-# CI steps, one after another, each under its own limit in minutes. Each
-# limit is about twice the step's time on two CPUs, so a slow or busy CI
-# machine does not fail a step, and a hang in one step still leaves the run
-# inside the 120 minutes that CI allows. Every step runs even after a
-# failure, and each prints its wall and CPU time. A step runs in its own
-# session, because the time-outs inside it start process groups of their
-# own, and whatever is left of the session is killed.
+# M08 misses most of the compiler cache, and M23 and M14 have the longest
+# kill runs, so these rows start first
+MUTANT_FIRST ?= M08 M23 M14
+export MUTANT_FIRST
+
+# CI steps, one after another, each under its own limit in minutes. A limit
+# leaves room for its step on two CPUs, and a hang in any one step, stopped
+# at its limit, still leaves the run inside the 120 minutes that CI allows.
+# Every step runs even after a failure, and each prints its wall and CPU
+# time. A step runs in its own session, because the time-outs inside it
+# start process groups of their own, and whatever is left of the session is
+# killed.
 CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal-mutants
 CI_LIMIT_lint-elab := 15
-CI_LIMIT_test-cov := 60
+CI_LIMIT_test-cov := 75
 CI_LIMIT_coverage-ci := 5
 CI_LIMIT_qemu-ci := 10
 CI_LIMIT_formal-mutants := 60

@@ -35,12 +35,14 @@ the table only if its mutant does not build or its line is gone, and later draws
 `make mutants` runs every row against its `tests` in order, and `make mutants-ci` runs every row against its
 `kill` test only, which is what CI does, beside the formal proofs in its `formal-mutants` step. A row
 without a `kill` test runs all of its tests in CI as well.
-`MUTANT_FILTER` (a regular expression on the file column) picks rows, and `MUTANT_JOBS` sets how many rows
-run at once (`NPROC`, or all CPUs, by default). Results go to `mutants/results.tsv` in the build folder, one line a row
-with its verdict, the test that decided it, the row's time and the CPU time of that test's run, in seconds.
+`MUTANT_FILTER` (a regular expression on the file column) picks rows, `MUTANT_JOBS` sets how many rows
+run at once (`NPROC`, or all CPUs, by default), and the rows named in `MUTANT_FIRST` start ahead of the others. Results go to `mutants/results.tsv` in the build folder, one line a row
+with its verdict, the test that decided it, the row's time, and the CPU time of that test's run and of its build, in
+seconds. The run also prints how many compiles the compiler cache served.
 
 `run.sh` finds a row by its text, at the matching line nearest the recorded one, so lines that moved still
-count. A row whose text no longer appears is reported as `gone`. Every test that the selected rows name must
+count, and it prints each row whose text has moved with its file, recorded line and found line, so that the
+`line` column can be set right. A row whose text no longer appears is reported as `gone`. Every test that the selected rows name must
 first pass on the unmutated tree, because a test that already fails proves nothing about a mutant. CI takes
 these verdicts from its coverage pass, and a run outside CI runs the tests first. Then each row gets its own
 copy of the tree with the fault applied.
@@ -53,7 +55,8 @@ running tests, and rows marked `waived` are not run.
 
 A mutant is built exactly like the coverage pass, with the RTL instrumented and assertions on, and its copy
 keeps the build folder at the same place in its tree. Verilator writes one C++ file per split
-(`--output-groups 0`), and ccache (`OBJCACHE=ccache`, cache under the build folder) then serves every
+(`--output-groups 0`), and ccache (`OBJCACHE=ccache`, cache under the build folder, with the `pch_defines` and `time_macros`
+sloppiness that it needs to store Verilator's precompiled header) then serves every
 compile that the mutant leaves unchanged from the coverage pass's own builds, so a top-level mutant only
 runs Verilator and compiles the few splits that hold its line. Without ccache on the path the runs still
 work, at full build time.
