@@ -5,7 +5,7 @@ GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_TEST ?= smoke
 GATE_JOBS ?= 3
 
-.PHONY: gate gate-reset gate-test gate-units
+.PHONY: gate gate-reset gate-test gate-units FORCE
 
 gate: gate-reset gate-test
 
@@ -36,9 +36,14 @@ GATE_VFLAGS = $(TB_VFLAGS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLIN
 GATE_UNIT_NETLISTS ?=
 
 # dir, netlists. The RTL of every unit that the netlists do not hold stays
-# in the build, so a whole netlist leaves none.
+# in the build, so a whole netlist leaves none. The list of netlists is kept
+# in a file, so that a build from other netlists is never taken for this one.
 define gate_tb
-$(1)/Vabt_tb: $(2) $(TB_DEPS) $(GATE_MODELS) dv/gate/build_blocks.sh
+$(1)/netlists.txt: FORCE
+	@mkdir -p $$(@D)
+	@echo '$(2)' | cmp -s - $$@ || echo '$(2)' > $$@
+
+$(1)/Vabt_tb: $(1)/netlists.txt $(2) $(TB_DEPS) $(GATE_MODELS) dv/gate/build_blocks.sh
 	@test -n "$(2)" || { echo "gate: no netlist given"; exit 1; }
 	@mkdir -p $$(@D)
 	bash dv/gate/build_blocks.sh $(abspath $(1))/blocks $(GATE_JOBS) $(2) -- $(GATE_MODELS)
