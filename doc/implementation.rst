@@ -270,35 +270,87 @@ says otherwise) on the netlist in Verilator, with the top-level testbench
 unchanged. Verilator cannot read the PDK's flop models, which are UDP tables,
 so ``dv/gate/abt_gate_cells.v`` stands in for the flops that synthesis uses,
 with two-state behaviour and random initial values. The SVA checkers are left
-out because they bind to RTL signals. The build keeps to ``GATE_JOBS`` jobs
-(two by default), because the netlist is large.
+out because they bind to RTL signals.
+
+Verilator 5.052 cannot take the netlist in one piece. Before its inlining
+step inlines anything, it decides for every cell instance whether to inline
+it, and each decision counts the instances of that cell's module by walking a
+list. The step therefore takes time in proportion to the sum, over the cell
+types, of the square of each type's instance count, on one thread. On a unit
+netlist it is already the longest step of the verilation, and on the whole
+netlist it had not finished after 38 minutes (7.0 GB). Turning inlining off
+(``-fno-inline``) only moves the cost into scope building and linking, which
+grow the same way with the number of cell instances.
+
+So ``dv/gate/build_blocks.sh`` splits the netlist along the units. Every unit
+module that the flow keeps under ``abt_top`` is verilated as a library of its own (``--lib-create``) and compiled without
+optimization, ``GATE_JOBS`` of them at a time (three by default). The
+testbench is then verilated with the netlist's ``abt_top`` and the wrapper
+module that Verilator writes for each library, so the inlining step sees the
+cells of one unit at a time. The flow names each uniquified module after its
+instance path (``\abt_slice$abt_top.g_slice[3].u_slice``), which cannot name
+a C++ class, so the script first renames each one to a plain identifier
+(``abt_slice_abt_top_g_slice_3__u_slice``). Verilator's own hierarchical
+mode (``--hierarchical`` with a ``hier_block`` line for each unit module)
+makes the same split, and we tried it first, but it verilates every block
+with the testbench's options and sources, and Verilator refuses a block
+library that sees ``--timing`` and the testbench's delays.
+
+``make gate-units`` runs the same test with unit netlists in place of their
+RTL. ``GATE_UNIT_NETLISTS`` names the netlist files, each holding one module
+named as in the RTL, such as the result of the flow's ``synth`` step with
+``ABT_UNIT`` set. Every unit without a netlist stays RTL. One core port
+netlist stands in for all eight core ports, which are the same module. The
+slices cannot be checked this way, because their eight netlists differ in
+``SLICE_ID``.
+
+The table gives every gate-level run so far. Times are wall times on an
+8-core machine that was fully loaded with other jobs, and memory is the peak
+of the largest single process. Tree 4789e4e is the one before the engine's
+start-cycle compare, and d065142 is this RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 14 16
+   :widths: 16 34 26 12 12
 
    * - Target
-     - Result on the netlist of 735,855 cells
+     - Netlist
+     - Result
      - Wall time
      - Peak memory
    * - ``make gate-reset``
+     - ``make synth`` on 4789e4e, 735,855 cells
      - pass: every control output known in reset and in 16 idle cycles,
        15 payload outputs X
      - 6.4 min
      - 7.4 GB
    * - ``make gate-test``
-     - not passed: Verilator was stopped before it had written any C++
+     - the same, verilated in one piece
+     - not passed: Verilator was stopped in its inlining step before it had
+       written any C++
      - 38 min
      - 7.0 GB
+   * - ``make gate-test``
+     - ``make synth`` on d065142, split into unit libraries
+     - not run, because that ``make synth`` had not finished
+     -
+     -
+   * - ``make gate-units``
+     - flow ``synth`` on d065142 of ``abt_xlink``, ``abt_scrubber``,
+       ``abt_core_port`` and ``abt_xbar``, each alone
+     - pass
+     - 20 min
+     - 0.45 GB
+   * - ``make gate-units``
+     - the same of ``abt_shootdown``, ``abt_pte_port`` and ``abt_cmd_regs``
+     - pass
+     - 33 min
+     - 0.45 GB
 
-Verilator 5.052 spent nearly all of those 38 minutes in one loop of its
-module inlining, in a single thread, and its time grows much faster than the
-cell count of a module. A slice module alone (51,678 cells) verilates in
-about a minute of CPU time, while the miss table module alone (105,830
-cells) was still in that loop after six and a half minutes. Inlining turned
-off (``-fno-inline``) avoids the loop but needs about a third more memory
-for a slice, and it had not finished the miss table after eleven minutes
-either. The gate-level test has not passed at full size.
+No netlist of ``abt_slice``, ``abt_miss_table``, ``abt_walker``,
+``abt_walk_cache_vs``, ``abt_walk_cache_g`` or ``abt_ltag_map`` has been
+through a Verilator test yet. The slices need the whole netlist, and the
+other units' flow runs had not finished.
 
 Results
 -------

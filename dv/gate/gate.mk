@@ -27,7 +27,8 @@ gate-reset: $(GATE_NETLIST)
 # verilated and compiled as a library of its own, GATE_JOBS at a time, and
 # the testbench sees it through the wrapper that Verilator writes for it.
 # Verilator's own hierarchical mode would do the same, but it hands every
-# block the testbench's --timing, which a library build refuses.
+# block the testbench's sources and --timing, and a library build with
+# delays and --timing is refused.
 GATE_MODELS = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v)) \
   dv/gate/abt_gate_cells.v dv/models/fakeram7_128x64.v
 GATE_VFLAGS = $(TB_VFLAGS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLINK_EN=1
