@@ -280,7 +280,7 @@ types, of the square of each type's instance count, on one thread. On a unit
 netlist it is already the longest step of the verilation, and on the whole
 netlist it had not finished after 38 minutes (7.0 GB). Turning inlining off
 (``-fno-inline``) only moves the cost into scope building and linking, which
-grow the same way with the number of cell instances.
+were no faster on the miss table netlist.
 
 So ``dv/gate/build_blocks.sh`` splits the netlist along the units. Every unit
 module that the flow keeps under ``abt_top`` is verilated as a library of its own (``--lib-create``) and compiled without
