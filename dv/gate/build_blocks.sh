@@ -36,7 +36,7 @@ test -s "$dir/blocks.txt" || { echo "build_blocks: no unit modules found"; exit 
 
 # One Verilator run and one library build per block, JOBS at a time, each
 # logging its time and peak memory. The libraries are compiled without
-# optimization, which takes about a third of the CPU time of -O1.
+# optimization, which is much quicker and fast enough for one short test.
 build() {
   local block=$1
   shift
