@@ -347,6 +347,12 @@ start-cycle compare, and d065142 is this RTL.
      - 33 min
      - 0.45 GB
 
+To make sure that the netlist in place is the one that runs, we also ran
+``make gate-units`` on a copy of the ``abt_core_port`` netlist with one
+deliberate test fault: the AND gate behind ``m_rsp_valid`` was made an OR
+gate. The copy was not kept. ``tb-smoke`` failed on it with responses in
+reset (54,996 model errors), and it passed on the netlist as synthesized.
+
 No netlist of ``abt_slice``, ``abt_miss_table``, ``abt_walker``,
 ``abt_walk_cache_vs``, ``abt_walk_cache_g`` or ``abt_ltag_map`` has been
 through a Verilator test yet. The slices need the whole netlist, and the
