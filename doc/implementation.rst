@@ -346,6 +346,11 @@ start-cycle compare, and d065142 is this RTL.
      - pass
      - 33 min
      - 0.45 GB
+   * - ``make gate-units``
+     - the same of ``abt_ltag_map`` and ``abt_walk_cache_vs``
+     - pass
+     - 17 min
+     - 2.2 GB
 
 To make sure that the netlist in place is the one that runs, we also ran
 ``make gate-units`` on a copy of the ``abt_core_port`` netlist with one
@@ -353,10 +358,12 @@ deliberate test fault: the AND gate behind ``m_rsp_valid`` was made an OR
 gate. The copy was not kept. ``tb-smoke`` failed on it with responses in
 reset (54,996 model errors), and it passed on the netlist as synthesized.
 
-No netlist of ``abt_slice``, ``abt_miss_table``, ``abt_walker``,
-``abt_walk_cache_vs``, ``abt_walk_cache_g`` or ``abt_ltag_map`` has been
-through a Verilator test yet. The slices need the whole netlist, and the
-other units' flow runs had not finished.
+No netlist of ``abt_slice``, ``abt_miss_table``, ``abt_walker`` or
+``abt_walk_cache_g`` has been through a Verilator test yet. The slices need
+the whole netlist, and the flow runs of the other three were stopped before
+they finished, for lack of time. The peak memory of a unit run comes from
+compiling the largest unit library, so a whole netlist with three jobs at a
+time may need several times that.
 
 Results
 -------
