@@ -90,7 +90,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 2,001 s (33 minutes), 10,496 s CPU | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not measured on a quiet machine; about 88 minutes or more from the CPU time above | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The run took 1 hour 38 minutes on a shared machine, 79% of it in ABC, with a peak of 3.5 GB. The synthesis and `gate-reset` figures below come from tree 4789e4e, before the engine's start-cycle compare. A `make synth` of this RTL (d065142) was started on a fully loaded machine and had not finished after three hours, so no figure of it is given yet (see Known issues).
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The run took 1 hour 38 minutes on a shared machine, 79% of it in ABC, with a peak of 3.5 GB. The synthesis and `gate-reset` figures below come from tree 4789e4e, before the engine's start-cycle compare. A `make synth` of this RTL (d065142) was started on a fully loaded machine and had not finished after 2 hours 45 minutes, so no figure of it is given yet (see Known issues).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -115,7 +115,7 @@ None of the items below is a known data corruption or hang of the block.
 | --- | --- | --- |
 | open item | `make pnr` | No unit has passed its layout with the current flow configuration and constraints, and `make pnr-check` fails. The layouts of the larger units need 11 to 15 GB each in detailed routing, so they run one at a time and take hours, and none of them reached sign-off in the time available. Figures so far (worst setup slack at the slow corner after global routing, before detailed routing): `abt_slice` +132.7 ps, laid out with 8 superpage entries instead of 32 because the full-size slice was stopped by the machine's memory at 24 GB in detailed routing; `abt_miss_table` +27.9 ps at four IDs per core and eight walk contexts, because the full table (115,000 cells) does not fit the memory of one layout; `abt_walker` +0.4 ps with its retirement pins placed together (-24.5 ps without); `abt_xbar` -8.9 ps and `abt_core_port` -13.6 ps after two attempts each, on the walk response valid to lookup valid path of the core port and the lookup payload of the crossbar. The crossbar's split has since moved, and re-timing its global-route result with the new split gives +13.7 ps, which only a new layout can confirm. The retirement chain (tag map, engine, walker) has no slack left to share, and the engine's `split_valid` to `rt_valid` path re-times at -2.9 ps. `abt_xlink` and `abt_scrubber` passed on an earlier tree and constraint set. The other units have not reached routing. |
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the 735,855-cell netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and it was stopped after 38 minutes at 7.0 GB. `make gate-test` now verilates and compiles each unit module as a library of its own, but it has not been run, because `make synth` of this RTL had not finished. `make gate-units` passed `tb-smoke` with nine unit netlists in place of their RTL. The slices, the miss table, the walker and the G-stage walk cache have no gate-level test run yet, because the slices differ in `SLICE_ID` and need the whole netlist, and the flow runs of the others were stopped before they finished, for lack of time. |
-| open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` of the tree with it (d065142) was started and had not finished after three hours on a fully loaded machine, the last hour and a half of it in ABC on the miss table module. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
+| open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` of the tree with it (d065142) was started and had not finished after 2 hours 45 minutes on a fully loaded machine, about 80 minutes of it in ABC on the miss table module alone. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
 | open item | CI time | A whole `bash .ci/run` takes 33 minutes on 8 CPUs (verification plan, CI steps), a little over the half-hour aim, and needs about 175 CPU-minutes, so two CPUs would take at least 88 minutes. The coverage pass of every test takes 105 of those CPU-minutes and the formal proofs with the mutant rows 64. A run pinned to two CPUs was made only while the machine ran several other jobs, where its steps reached their limits, so the two-CPU figure has not been measured. |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
