@@ -1,5 +1,6 @@
 # Setup at the slow corner and hold at the fast corner of the synthesized netlist
-# Environment: ABT_NETLIST, ABT_WC_LIBS, ABT_BC_LIBS, ABT_SDC, ABT_REPORT_DIR
+# Environment: ABT_NETLIST, ABT_WC_LIBS, ABT_BC_LIBS, ABT_SDC, ABT_REPORT_DIR,
+# and DESIGN_NAME for a unit synthesized alone
 
 # The PDK libraries carry timing groups on output pins, which are harmless.
 # The fast-corner SIMPLE library is a later release whose XOR arcs do not pair
@@ -13,8 +14,12 @@ foreach lib $::env(ABT_WC_LIBS) {
 foreach lib $::env(ABT_BC_LIBS) {
   read_liberty -corner BC $lib
 }
+set design abt_top
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+}
 read_verilog $::env(ABT_NETLIST)
-link_design abt_top
+link_design $design
 read_sdc $::env(ABT_SDC)
 
 # The synthesized reset net has no buffer tree yet, so its single driver sees
@@ -45,6 +50,9 @@ set units {
 }
 
 proc unit_of {name} {
+  if {$::design != "abt_top"} {
+    return [string range $::design 4 end]
+  }
   foreach {unit pattern} $::units {
     if {[string first $pattern $name] >= 0} {
       return $unit
@@ -135,6 +143,10 @@ foreach unit [lsort [dict keys $endpoints]] {
   report_checks -to $ends -path_delay min -corner BC -group_path_count 1 \
     -fields {fanout cap slew} -digits 1 >> $report_dir/hold_paths.txt
 }
+
+# Every failing endpoint, for the designers
+report_checks -path_delay max -corner WC -slack_max 0 -group_path_count 10000 \
+  -endpoint_path_count 1 -format end > $report_dir/failing_endpoints.txt
 
 say ""
 say [format "Worst setup slack %.1f ps at WC (%s)" $worst_setup $setup_end]
