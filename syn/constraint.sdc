@@ -50,18 +50,25 @@ proc budget {ports dir max min} {
   }
 }
 
-# Split the cycle at one time on a net between two units. The driving unit
-# must deliver by then and the receiving unit has the rest, so that the two
-# together never take more than the cycle. For hold, the driving unit's
-# minimum of 30 ps plus the 20 ps hold uncertainty guarantees the 50 ps that
-# the receiving unit assumes.
-proc split_cycle {from from_ports to to_ports time} {
-  global design clk_period clk_uncertainty
+# Wire between units, from the floorplan in the implementation document
+# (Floorplan and Wire between units). A buffered route at the slow corner
+# takes 75 ps per 100 um on M3 and less above it. The block must keep these
+# nets off M2, where the router would otherwise put them at 94 ps.
+set wire_delay 75
+
+# Split the cycle on a net between two units that sit length um apart. The
+# driving unit must deliver by the split time and the receiving unit gets the
+# signal after the wire, so the two units and the wire together never take
+# more than the cycle. For hold, the driving unit's minimum of 30 ps plus the
+# 20 ps hold uncertainty guarantees the 50 ps that the receiving unit
+# assumes, and the wire only adds to it.
+proc split_cycle {from from_ports to to_ports time {length 0}} {
+  global design clk_period clk_uncertainty wire_delay
   if {$design == $from} {
     budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 30
   }
   if {$design == $to} {
-    budget $to_ports in $time 50
+    budget $to_ports in [expr {$time + round($length * $wire_delay / 100.0)}] 50
   }
 }
 
@@ -75,10 +82,12 @@ if {$design == "abt_top"} {
   budget $inputs in 600 50
   budget $outputs out 600 50
 } else {
-  # Unit ports meet at mid-cycle unless a split below says otherwise. Ports
+  # Unit ports split the cycle evenly around the longest wire that no split
+  # below names (560 um, from the walker to the far slices), so the driving
+  # unit delivers by 1,015 ps and the receiving unit has 1,015 ps. Ports
   # that are block ports, and the reset, keep the block budget.
-  budget $inputs in 1225 50
-  budget $outputs out 1225 30
+  budget $inputs in 1435 50
+  budget $outputs out 1435 30
   budget rst_n in 600 50
 }
 if {$design == "abt_core_port"} {
@@ -115,150 +124,138 @@ if {$design != "abt_top"} {
   }
 }
 
-# The splits below follow the worst path through each net in a timing run of
-# the synthesized units stitched as in abt_top (before placement). Where a
-# path crosses several units, each unit gets a share of the slack in
-# proportion to its own delay on that path. The lookup request splits were
-# then moved 30 ps toward the crossbar, which came out short in its first
-# layout while the core port had that much to spare. After its second
-# layout the grant split moved another 20 ps toward the crossbar, because
-# the core port had 44 ps to spare on the grant, and the payload that the
-# slice only registers got a split of its own (below).
+# Each split below gives the time at which the driving unit delivers and the
+# length of the wire to the farthest receiving unit (pin edge to pin edge in
+# the floorplan). The times follow the worst path through each net in the
+# synthesized units before placement. A path that crosses several units in
+# one cycle shares what the wires leave in proportion to each unit's delay
+# on it, with a third added for placement.
 
-# Lookup request path. The core port decodes the request (block input at
-# 600 ps), the crossbar arbitrates per slice and selects the payload, and the
-# slice drives the SRAM address, all in the accept cycle. A pending walk
-# response also stalls the request through the miss table's restart cancel,
-# which sets the port's share.
-split_cycle abt_core_port {lk_valid lk_vpn* lk_ltag* lk_id*} abt_xbar {lk_valid* lk_vpn* lk_ltag* lk_id*} 1010
-split_cycle abt_xbar {lk_grant*} abt_core_port {lk_grant} 1630
+# Lookup request. The core port decodes the request (block input at 600 ps)
+# and the crossbar grants it in the same cycle, so the crossbar sits inside
+# the core port cluster (90 um). The slice only registers what the crossbar
+# sends, and the crossbar's select has until 1,730 ps, because the far slice
+# is 760 um away. The slices' maintenance requests cross the same distance.
+split_cycle abt_core_port {lk_valid lk_vpn* lk_ltag* lk_id*} abt_xbar {lk_valid* lk_vpn* lk_ltag* lk_id*} 980 90
+split_cycle abt_xbar {lk_grant*} abt_core_port {lk_grant} 1650 90
+split_cycle abt_xbar {sl_lk_* sl_mnt_grant* sl_scr_grant*} abt_slice {lk_* mnt_grant scr_grant} 1730 760
+split_cycle abt_xbar {sl_scr_grant*} abt_scrubber {scr_grant*} 1730 40
+split_cycle abt_slice {mnt_req} abt_xbar {mnt_req*} 420 760
+split_cycle abt_scrubber {scr_req* scr_urgent} abt_xbar {scr_req* scr_urgent} 500 40
+split_cycle abt_ltag_map {tag_wait} abt_scrubber {tag_wait} 300 90
 
-# Only the valid, the scrub grant and the set bits of the page number
-# (bits 3 to 9) reach the SRAM address in the slice. The rest of the payload
-# only loads the slice's cycle-1 registers, so it meets the slice late and
-# leaves the crossbar's select the time it needs. The address group moved
-# 20 ps toward the crossbar, because the placed slice had more than 250 ps
-# to spare from these inputs to the macros.
-set xbar_address {}
-set xbar_payload {}
-set slice_address {}
-set slice_payload {}
-for {set bit 0} {$bit < 38} {incr bit} {
-  if {$bit >= 3 && $bit <= 9} {
-    lappend slice_address "lk_vpn\[$bit\]"
-  } else {
-    lappend slice_payload "lk_vpn\[$bit\]"
-  }
-  for {set slice 0} {$slice < 8} {incr slice} {
-    set port "sl_lk_vpn\[[expr {$slice * 38 + $bit}]\]"
-    if {$bit >= 3 && $bit <= 9} {
-      lappend xbar_address $port
-    } else {
-      lappend xbar_payload $port
-    }
-  }
-}
-split_cycle abt_xbar [concat sl_lk_valid* sl_scr_grant* $xbar_address] abt_slice [concat lk_valid scr_grant $slice_address] 1620
-split_cycle abt_xbar [concat sl_lk_core* sl_lk_id* sl_lk_ltag* $xbar_payload] abt_slice [concat lk_core* lk_id* lk_ltag* $slice_payload] 2050
-split_cycle abt_xbar {sl_mnt_grant*} abt_slice {mnt_grant} 800
-split_cycle abt_slice {mnt_req} abt_xbar {mnt_req*} 500
-split_cycle abt_scrubber {scr_req*} abt_xbar {scr_req*} 600
-split_cycle abt_ltag_map {tag_wait} abt_scrubber {tag_wait} 300
-split_cycle abt_scrubber {scr_urgent} abt_xbar {scr_urgent} 400
+# The scrubber sits beside the crossbar, 730 um from the far slices. Both
+# ends of its set and mask are flops, and the slices' done pulses pass its
+# sweep check on to the map in the same cycle.
+split_cycle abt_scrubber {scr_set* scr_mask*} abt_slice {scr_set* scr_mask*} 300 730
+split_cycle abt_slice {scr_done} abt_scrubber {scr_done*} 200 730
+split_cycle abt_scrubber {sweep_done} abt_ltag_map {sweep_done} 1150 90
 
-# Slice results go through the result routing in abt_top (a core match and
-# an OR over the eight slices, about 450 ps before placement) to the core
-# ports, and straight to the miss table.
-split_cycle abt_slice {res_*} abt_miss_table {res_*} 400
+# Slice results leave the slice from the cycle-2 compare and pass the
+# result merge in abt_top (a core match and an OR over the eight slices,
+# about 450 ps before placement, 490 um from the far slice and 110 um from
+# the core ports) to the core ports' response registers. The miss table
+# registers them at its input.
+split_cycle abt_slice {res_*} abt_miss_table {res_*} 1150 590
 if {$design == "abt_core_port"} {
-  budget {res_valid res_hit res_xlate*} in 1100 50
+  budget {res_valid res_hit res_xlate*} in [expr {1150 + 450 + round(600 * $wire_delay / 100.0)}] 50
 }
+split_cycle abt_slice {fill_done*} abt_miss_table {fd_*} 300 590
 
-# Restart marks cancel a waiting walk response in the same cycle, and the
-# response stalls the core port's next accept.
-split_cycle abt_shootdown {rs_valid rs_mask*} abt_miss_table {rs_valid rs_mask*} 340
-split_cycle abt_shootdown {rs_valid rs_mask*} abt_walker {rs_valid rs_mask*} 340
-split_cycle abt_miss_table {wr_valid*} abt_core_port {wr_valid} 830
-split_cycle abt_core_port {wr_ack} abt_miss_table {wr_ack*} 1900
+# Restart marks withdraw a waiting walk response in the same cycle, and the
+# core port acknowledges the response in the slot that a missed lookup
+# leaves, which it knows only from the slice result.
+split_cycle abt_shootdown {rs_valid rs_mask*} abt_miss_table {rs_valid rs_mask*} 340 20
+split_cycle abt_shootdown {rs_valid rs_mask*} abt_walker {rs_valid rs_mask*} 340 120
+split_cycle abt_miss_table {wr_valid*} abt_core_port {wr_valid} 900 320
+split_cycle abt_core_port {wr_ack} abt_miss_table {wr_ack*} 2110 320
 
-# Retirement. A mark from the engine reaches the map's active mask, which
-# decides the walker's split report, which the engine turns into the
-# retirement that the map sends to the slices, the core ports and the VS
-# cache (through an OR in abt_top), all in one cycle.
-split_cycle abt_shootdown {rt_mask*} abt_ltag_map {rt_mask*} 400
-split_cycle abt_ltag_map {ltag_active*} abt_walker {ltag_active*} 540
-split_cycle abt_ltag_map {ltag_active*} abt_slice {ltag_active*} 540
-split_cycle abt_ltag_map {ltag_active*} abt_shootdown {ltag_active*} 540
-split_cycle abt_walker {split_valid} abt_shootdown {split_valid} 1030
-split_cycle abt_walker {split_valid} abt_ltag_map {split_valid} 1030
-split_cycle abt_walker {split_ltag*} abt_shootdown {split_ltag*} 400
-split_cycle abt_walker {split_ltag*} abt_ltag_map {split_ltag*} 400
-split_cycle abt_ltag_map {ent_split*} abt_shootdown {ent_split*} 500
-split_cycle abt_shootdown {rt_valid} abt_ltag_map {rt_valid} 1320
-split_cycle abt_ltag_map {ret_mask*} abt_slice {ret_mask*} 1620
-split_cycle abt_ltag_map {ret_mask*} abt_core_port {ret_mask*} 1620
-split_cycle abt_shootdown {vsc_clr_mask*} abt_walk_cache_vs {clr_mask*} 1620
+# Retirement. The engine's mark reaches the map's active mask, which the
+# walker's split report follows into the engine's registered retire
+# decision. The retirement itself starts from that register, and the map
+# sends the retire mask to the slices, the core ports and the VS cache
+# (through an OR with the engine's own clear in abt_top).
+split_cycle abt_shootdown {rt_mask*} abt_ltag_map {rt_mask*} 400 30
+split_cycle abt_ltag_map {ltag_active*} abt_walker {ltag_active*} 540 290
+split_cycle abt_ltag_map {ltag_active*} abt_slice {ltag_active*} 540 460
+split_cycle abt_ltag_map {ltag_active*} abt_shootdown {ltag_active*} 540 30
+split_cycle abt_walker {split_valid split_ltag*} abt_shootdown {split_valid split_ltag*} 1330 120
+split_cycle abt_walker {split_valid split_ltag*} abt_ltag_map {split_valid split_ltag*} 1330 290
+split_cycle abt_ltag_map {ent_split*} abt_shootdown {ent_split*} 500 30
+split_cycle abt_shootdown {rt_valid} abt_ltag_map {rt_valid} 300 30
+split_cycle abt_ltag_map {ret_mask*} abt_slice {ret_mask*} 900 460
+split_cycle abt_ltag_map {ret_mask*} abt_core_port {ret_mask*} 900 200
+split_cycle abt_shootdown {vsc_clr_mask*} abt_walk_cache_vs {clr_mask*} 900 20
 if {$design == "abt_walk_cache_vs"} {
-  budget {clr_mask*} in 1720 50
+  budget {clr_mask*} in [expr {900 + 100 + round(180 * $wire_delay / 100.0)}] 50
 }
-split_cycle abt_walker {wd_valid wd_fill} abt_miss_table {wd_valid wd_fill} 1500
+split_cycle abt_walker {wd_valid wd_fill} abt_miss_table {wd_valid wd_fill} 1500 70
 
 # Walk cache lookups are answered in the step cycle. The key comes from the
 # walker's step registers (the G-stage page number through the step logic),
 # the cache searches its 64 entries, and the walker's step logic uses the
-# result.
-split_cycle abt_walker {gc_lk_vmid* gc_lk_gpn*} abt_walk_cache_g {lk_vmid* lk_gpn*} 820
-split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1850
-split_cycle abt_walk_cache_g {lk_size* lk_ppn*} abt_walker {gc_lk_size* gc_lk_ppn*} 1950
-split_cycle abt_walker {vsc_lk_ltag* vsc_lk_vpn*} abt_walk_cache_vs {lk_ltag* lk_vpn*} 300
-split_cycle abt_walk_cache_vs {lk_hit lk_level*} abt_walker {vsc_lk_hit vsc_lk_level*} 1500
-split_cycle abt_walk_cache_vs {lk_ppn*} abt_walker {vsc_lk_ppn*} 1900
+# result. Both caches abut the walker.
+split_cycle abt_walker {gc_lk_vmid* gc_lk_gpn*} abt_walk_cache_g {lk_vmid* lk_gpn*} 820 10
+split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1850 10
+split_cycle abt_walk_cache_g {lk_size* lk_ppn*} abt_walker {gc_lk_size* gc_lk_ppn*} 1950 10
+split_cycle abt_walker {vsc_lk_ltag* vsc_lk_vpn*} abt_walk_cache_vs {lk_ltag* lk_vpn*} 300 10
+split_cycle abt_walk_cache_vs {lk_hit lk_level*} abt_walker {vsc_lk_hit vsc_lk_level*} 1500 10
+split_cycle abt_walk_cache_vs {lk_ppn*} abt_walker {vsc_lk_ppn*} 1900 10
 
 # Insertions come from walker flops, and the caches compare them with every
-# entry before the write.
-split_cycle abt_walker {vsc_ins_ltag* vsc_ins_level* vsc_ins_vpn* vsc_ins_ppn*} abt_walk_cache_vs {ins_ltag* ins_level* ins_vpn* ins_ppn*} 400
-split_cycle abt_walker {gc_ins_vmid* gc_ins_gpn* gc_ins_size* gc_ins_ppn* gc_ins_perm*} abt_walk_cache_g {ins_vmid* ins_gpn* ins_size* ins_ppn* ins_perm*} 400
+# entry before the write. The insert valid is dropped for a tag that is not
+# active, so it follows the active mask.
+split_cycle abt_walker {vsc_ins_valid} abt_walk_cache_vs {ins_valid} 1200 10
+split_cycle abt_walker {gc_ins_valid} abt_walk_cache_g {ins_valid} 1200 10
+split_cycle abt_walker {vsc_ins_ltag* vsc_ins_level* vsc_ins_vpn* vsc_ins_ppn*} abt_walk_cache_vs {ins_ltag* ins_level* ins_vpn* ins_ppn*} 400 10
+split_cycle abt_walker {gc_ins_vmid* gc_ins_gpn* gc_ins_size* gc_ins_ppn* gc_ins_perm*} abt_walk_cache_g {ins_vmid* ins_gpn* ins_size* ins_ppn* ins_perm*} 400 10
 
 # Walk start and the tag map read pass through the walker to the map and back.
-split_cycle abt_miss_table {ws_valid ws_ctx* ws_vpn* ws_ltag*} abt_walker {ws_valid ws_ctx* ws_vpn* ws_ltag*} 400
-split_cycle abt_walker {mr_ltag*} abt_ltag_map {mr_ltag*} 500
+split_cycle abt_miss_table {ws_valid ws_ctx* ws_vpn* ws_ltag*} abt_walker {ws_valid ws_ctx* ws_vpn* ws_ltag*} 400 70
+split_cycle abt_walker {mr_ltag*} abt_ltag_map {mr_ltag*} 500 290
+split_cycle abt_ltag_map {mr_key*} abt_walker {mr_key*} 1400 290
 
-# Fills and the slice's queue space
-split_cycle abt_walker {fill_valid*} abt_slice {fill_valid} 1500
-split_cycle abt_slice {fill_ready} abt_walker {fill_ready*} 400
+# Fills and the slices' queue space
+split_cycle abt_slice {fill_ready} abt_walker {fill_ready*} 280 560
+split_cycle abt_walker {fill_valid*} abt_slice {fill_valid} 1380 560
 
 # PTE returns pass from the AXI R channel (block input at 600 ps) through
 # the port's ID decode to the walker's select stage.
-split_cycle abt_pte_port {pr_valid pr_ctx*} abt_walker {pr_valid pr_ctx*} 1500
-split_cycle abt_pte_port {pr_data* pr_err} abt_walker {pr_data* pr_err} 1900
-split_cycle abt_walker {pr_ready} abt_pte_port {pr_ready} 1150
+split_cycle abt_pte_port {pr_valid pr_ctx*} abt_walker {pr_valid pr_ctx*} 1400 160
+split_cycle abt_pte_port {pr_data* pr_err} abt_walker {pr_data* pr_err} 1800 160
+split_cycle abt_walker {pr_ready} abt_pte_port {pr_ready} 1100 160
 
 # Tag resolve. The map searches its 32 keys and answers the core port in the
 # same cycle.
-split_cycle abt_core_port {rv_key*} abt_ltag_map {rv_key*} 400
-split_cycle abt_ltag_map {rv_ack*} abt_core_port {rv_ack} 2100
-split_cycle abt_ltag_map {rv_ltag*} abt_core_port {rv_ltag*} 1770
+split_cycle abt_core_port {rv_key*} abt_ltag_map {rv_key*} 400 200
+split_cycle abt_ltag_map {rv_ack*} abt_core_port {rv_ack} 2000 200
+split_cycle abt_ltag_map {rv_ltag*} abt_core_port {rv_ltag*} 1700 200
 
-# Command sources handshake with the engine in the same cycle. Remote
-# commands come from the link input (block input at 600 ps) and the engine's
-# ready goes back out to the link's ready (block output).
-split_cycle abt_core_port {fn_valid} abt_shootdown {fn_valid*} 1060
-split_cycle abt_shootdown {fn_ready*} abt_core_port {fn_ready} 1500
-split_cycle abt_cmd_regs {gq_valid} abt_shootdown {gq_valid} 480
-split_cycle abt_shootdown {gq_ready} abt_cmd_regs {gq_ready} 1480
-split_cycle abt_xlink {lr_valid} abt_shootdown {lr_valid} 1070
-split_cycle abt_shootdown {lr_ready} abt_xlink {lr_ready} 1470
-split_cycle abt_shootdown {ls_valid} abt_xlink {ls_valid} 1900
-split_cycle abt_xlink {ls_ready} abt_shootdown {ls_ready} 400
-split_cycle abt_miss_table {prot_mask*} abt_shootdown {prot_mask*} 850
+# Command sources handshake with the engine in the same cycle. Fences come
+# from the core ports (block input at 600 ps, ready back out as a block
+# output) and remote commands from the link input (block input at 600 ps),
+# whose ready goes back out to the link partner.
+split_cycle abt_core_port {fn_valid} abt_shootdown {fn_valid*} 800 230
+split_cycle abt_shootdown {fn_ready*} abt_core_port {fn_ready} 1400 230
+split_cycle abt_cmd_regs {gq_valid} abt_shootdown {gq_valid} 300 220
+split_cycle abt_shootdown {gq_ready} abt_cmd_regs {gq_ready} 1480 220
+split_cycle abt_xlink {lr_valid} abt_shootdown {lr_valid} 1000 160
+split_cycle abt_shootdown {lr_ready} abt_xlink {lr_ready} 1480 160
+split_cycle abt_shootdown {ls_valid} abt_xlink {ls_valid} 1800 160
+split_cycle abt_xlink {ls_ready} abt_shootdown {ls_ready} 400 160
+split_cycle abt_miss_table {prot_mask*} abt_shootdown {prot_mask*} 850 20
 
-# Fault events are the core ports' responses, which are also block outputs
-# (600 ps after the port), with the fault decode in abt_top on the valid.
+# Fault events are the core ports' responses, which come from the response
+# registers, so the core port delivers them by 800 ps although the core's
+# budget would allow later. The fault decode in abt_top adds to the valid.
 # The G cache's clears pass an OR with the flush in abt_top.
+if {$design == "abt_core_port"} {
+  budget {m_rsp_*} out 1650 50
+}
 if {$design == "abt_cmd_regs"} {
-  budget {fe_fault* fe_implicit* fe_gpa*} in 1850 50
-  budget {fe_valid*} in 1900 50
+  budget {fe_fault* fe_implicit* fe_gpa* fe_vpn*} in [expr {800 + round(500 * $wire_delay / 100.0)}] 50
+  budget {fe_valid*} in [expr {850 + round(500 * $wire_delay / 100.0)}] 50
 }
 if {$design == "abt_walk_cache_g"} {
-  budget {clr_valid clr_vmid_en clr_gpa_en} in 1300 50
+  budget {clr_valid clr_vmid_en clr_gpa_en} in [expr {1015 + 50 + round(240 * $wire_delay / 100.0)}] 50
 }
