@@ -212,7 +212,7 @@ split_cycle abt_walker {gc_ins_vmid* gc_ins_gpn* gc_ins_size* gc_ins_ppn* gc_ins
 
 # Walk start and the tag map read pass through the walker to the map and back.
 split_cycle abt_miss_table {ws_valid ws_ctx* ws_vpn* ws_ltag*} abt_walker {ws_valid ws_ctx* ws_vpn* ws_ltag*} 400 70
-split_cycle abt_walker {mr_ltag*} abt_ltag_map {mr_ltag*} 500 290
+split_cycle abt_walker {mr_ltag*} abt_ltag_map {mr_ltag*} 520 290
 split_cycle abt_ltag_map {mr_key*} abt_walker {mr_key*} 1400 290
 
 # Fills and the slices' queue space
