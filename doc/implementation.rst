@@ -121,44 +121,393 @@ first layout the active mask from the tag map came in on one edge and the
 split report left from the far edge, about 120 um of wire on a path that
 has 490 ps in the walker. ``syn/walker_pins.tcl`` therefore puts the active
 mask, the restart marks, the slices' fill ready and the split report on one
-edge, facing the tag map and the engine.
+edge, the left one, which faces the VS cache, the engine and the tag map in
+the floorplan below.
+
+Floorplan
+---------
+
+Because every unit is laid out alone, ``abt_top`` is put together from hard
+blocks, each with the die that its own layout gets from ``syn/config.mk``.
+We place them in a block of about 740 um by 760 um, with the cores along the
+bottom edge. Coordinates are in micrometres from the lower left corner.
+
+::
+
+    762 +-----------+-----------+-----------+-----------+
+        |  slice 0  |  slice 1  |  slice 2  |  slice 3  |
+    567 +-----------+-----------+-----------+-----------+
+        |  slice 4  |  slice 5  |  slice 6  |  slice 7  |
+    372 +-----------+--------+--+-----+----+-+---+------+--+
+        |  tag map  | engine | VS    |walker| G cache|PTE|
+    183 +--+--------+--------+--+----+------+--------+---+
+        |lk|  result merge      |  miss  |  command  |
+    146 +--+--+----+---+----+---+  table |  unit     |
+        | cp4 | cp5|scr| cp6| cp7|       |           |
+     73 +-----+----+---+----+----+       |           |
+        | cp0 | cp1|xbr| cp2| cp3|       |           |
+      0 +-----+----+---+----+----+-------+-----------+
+        0                       348     531         703
+
+The eight core ports and the crossbar form a cluster on the bottom edge,
+because the core's request, the crossbar's grant and the request ready make
+one loop in one cycle between the core's pins, a core port and the crossbar.
+The crossbar sits in the middle of the cluster, with the scrubber, which
+asks it for idle slots, just above it. The result merge of ``abt_top`` fills
+the strip between the cluster and the row above, with the link at its left
+end on the block edge. The miss table, which answers every core port, sits
+next to the cluster, and the command unit takes the rest of the bottom edge
+with the AXI4-Lite pins.
+
+The tag map, the engine, the VS cache, the walker and the G cache stand in
+one row above, in that order, so that the retirement paths cross at most one
+neighbour and both walk caches abut the walker. The PTE port ends the row on
+the right edge, where its AXI pins are. The slices fill the top in two rows
+of four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 22 38
+
+   * - Unit
+     - Die (um)
+     - Lower left (um)
+     - Die size from
+   * - ``abt_core_port`` 0 to 3
+     - 73 x 73
+     - (0, 0), (73, 0), (202, 0), (275, 0)
+     - 402 um² at 8%, set by the pins
+   * - ``abt_core_port`` 4 to 7
+     - 73 x 73
+     - (0, 73), (73, 73), (202, 73), (275, 73)
+     - as above
+   * - ``abt_xbar``
+     - 56 x 56
+     - (146, 0)
+     - 344 um² at 12%
+   * - ``abt_scrubber``
+     - 17 x 17
+     - (166, 92)
+     - 90 um² at 40%
+   * - ``abt_xlink``
+     - 33 x 33
+     - (0, 148)
+     - 374 um² at 40%
+   * - result merge in ``abt_top``
+     - 315 x 36
+     - (33, 146)
+     - strip left over by the cluster
+   * - ``abt_miss_table``
+     - 183 x 183
+     - (348, 0)
+     - about 13,100 um² at 40%, twice the reduced table (57,099 cells,
+       6,534 um²) for its 114,890 cells
+   * - ``abt_cmd_regs``
+     - 172 x 172
+     - (531, 0)
+     - 2,012 um² at 7%, set by the pins
+   * - ``abt_ltag_map``
+     - 189 x 189
+     - (0, 183)
+     - 4,184 um² at 12%, set by the pins
+   * - ``abt_shootdown``
+     - 139 x 139
+     - (189, 183)
+     - 753 um² at 4%, set by the pins
+   * - ``abt_walk_cache_vs``
+     - 112 x 112
+     - (328, 183)
+     - 4,821 um² at 40%
+   * - ``abt_walker``
+     - 122 x 122
+     - (440, 183)
+     - 5,796 um² at 40%
+   * - ``abt_walk_cache_g``
+     - 130 x 130
+     - (562, 183)
+     - 6,534 um² at 40%
+   * - ``abt_pte_port``
+     - 45 x 45
+     - (692, 183)
+     - 737 um² at 40%
+   * - ``abt_slice`` 4 to 7
+     - 150 x 195
+     - (0, 372) to (450, 372)
+     - the reduced layout's 150 um die, 45 um taller for the other
+       24 superpage entries at the same density
+   * - ``abt_slice`` 0 to 3
+     - 150 x 195
+     - (0, 567) to (450, 567)
+     - as above
+
+Areas are those of the flow's synthesis of each unit alone (``make
+sta-<unit>``), and a die is the square that the unit's utilization in
+``syn/config.mk`` gives, plus the flow's 1 um margin. The full slice and the
+full miss table are not synthesized for layout, so their dies are scaled
+from the reduced ones by cell count. The pin-limited dies leave room that a
+block layout would fill by giving those units long, thin dies along their
+neighbours, which would shorten several wires below.
+
+Only the walker's pins are placed by hand (``syn/walker_pins.tcl``, on the
+edge facing the VS cache, the engine and the tag map). The IO placer puts
+every other unit's pins where that unit's logic pulls them, so the lengths
+below assume pins that face the neighbour, which the unit layouts do not yet
+guarantee.
+
+Wire between units
+------------------
+
+A net between two units leaves the driving unit's die at a pin on its edge
+and enters the receiving unit's die at another, and the wire in between is
+in neither unit's layout. We measured what such a wire costs with a small
+design of our own, outside the project: seven pairs of flops, each pair
+placed by hand at 5 to 1,200 um apart on a 1,240 um by 80 um die, taken
+through the flow on ASAP7. Each row's wire delay is its data arrival at the
+far flop less that of the 5 um row, at the slow corner (WC).
+
+With placement parasitics, buffered by ``repair_design`` at a given longest
+wire and with each layer's resistance and capacitance from the platform,
+a route costs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Layer
+     - ps per 100 um at 600 um
+     - ps per 100 um at 1,200 um
+     - Buffer spacing
+   * - M2
+     - 91
+     - 93
+     - 150 um
+   * - M3
+     - 74
+     - 75
+     - 250 um
+   * - M4
+     - 67
+     - 66
+     - 250 um
+   * - M5
+     - 61
+     - 62
+     - 250 um
+   * - M6
+     - 51
+     - 51
+     - 250 um
+   * - M7
+     - 48
+     - 47
+     - 250 um
+   * - the flow's signal wire estimate (``setRC.tcl``)
+     - 75
+     - 76
+     - 100 um
+   * - the same, unbuffered
+     - 176
+     - 323
+     - none
+
+In the flow's own place and route of the same design, with the long rows
+buffered every 100 um before legalization (at 178 um or more, the
+resizer reported, buffering only adds delay), the global router put the
+rows on the horizontal layers M2 and M4, most of the wire on M2, and none
+on M6. Timed with global-route parasitics, the rows from 200 um to 1,200 um
+cost 94 ps per 100 um, close to M2 alone. The detailed route of this
+design was stopped, because its router needed more than 7 GB for the
+mostly empty die while a unit layout ran beside it, so no extracted figure
+was taken.
+
+We adopt 75 ps per 100 um, which ``syn/constraint.sdc`` holds as
+``wire_delay``. It is the cost of M3, so it holds only if the nets between
+units are kept off M2 when the block is put together (a routing layer range
+of M3 to M7 on those nets). Left to itself, the router takes M2 for them,
+and at 94 ps per 100 um the splits on the longest wires (crossbar to the
+far slices, slices to the result merge) would not fit. Note also that
+``repair_design`` buffers a net only where it sees a long wire, and a unit
+layout sees none on its ports, so the wire between two units must be
+buffered in the block.
+
+Each group of nets below runs between the units named, and its length is
+the Manhattan distance from pin edge to pin edge: from the point of the
+driving unit's die edge nearest the receiving unit's centre to the point of
+the receiving unit's edge nearest the driving unit's centre, for the
+farthest receiving instance (for example slice 3 for the crossbar). Centre
+to centre distances are given for comparison. The allowance is the length
+at 75 ps per 100 um, rounded up to 10 um first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 12 12 16
+
+   * - Nets
+     - Between
+     - Length (um)
+     - Centres (um)
+     - Allowance (ps)
+   * - lookup request, grant
+     - core ports, crossbar
+     - 90
+     - 219
+     - 68
+   * - lookup, slot grants, maintenance request
+     - crossbar, slices
+     - 760
+     - 988
+     - 570
+   * - scrub request, urgency, grant
+     - scrubber, crossbar
+     - 40
+     - 73
+     - 30
+   * - scrub set, mask, done
+     - scrubber, slices
+     - 730
+     - 914
+     - 548
+   * - tag wait, sweep done
+     - tag map, scrubber
+     - 90
+     - 256
+     - 68
+   * - results to the core ports
+     - slices, result merge, core ports
+     - 490 + 110
+     - 835 + 282
+     - 450
+   * - results, fill done
+     - slices, miss table
+     - 590
+     - 938
+     - 443
+   * - restart marks
+     - engine, miss table and walker
+     - 20, 120
+     - 342, 251
+     - 15, 90
+   * - walk response, acknowledge
+     - miss table, core ports
+     - 320
+     - 458
+     - 240
+   * - marks, active mask, split flags, retire
+     - engine, tag map
+     - 30
+     - 189
+     - 23
+   * - active mask, split report, map read
+     - tag map, walker
+     - 290
+     - 440
+     - 218
+   * - active mask, retire mask
+     - tag map, slices
+     - 460
+     - 818
+     - 345
+   * - retire mask, tag resolve
+     - tag map, core ports
+     - 200
+     - 458
+     - 150
+   * - split report
+     - walker, engine
+     - 120
+     - 251
+     - 90
+   * - VS-cache clear
+     - engine and tag map, VS cache
+     - 20, 180
+     - 139, 328
+     - 15, 135
+   * - walk start, walk done
+     - miss table, walker
+     - 70
+     - 214
+     - 53
+   * - walk cache lookups, insertions
+     - walker, VS cache and G cache
+     - 10
+     - 122, 130
+     - 8
+   * - fills, queue space
+     - walker, slices
+     - 560
+     - 846
+     - 420
+   * - PTE returns, ready
+     - PTE port, walker
+     - 160
+     - 252
+     - 120
+   * - fence handshake
+     - core ports, engine
+     - 230
+     - 438
+     - 173
+   * - global command handshake
+     - command unit, engine
+     - 220
+     - 525
+     - 165
+   * - remote command handshake
+     - link, engine
+     - 160
+     - 330
+     - 120
+   * - protected tags
+     - miss table, engine
+     - 20
+     - 342
+     - 15
+   * - fault events, context shadows
+     - core ports, command unit
+     - 500
+     - 630
+     - 375
+   * - G-cache clears
+     - engine, G cache
+     - 240
+     - 373
+     - 180
+   * - any other unit port
+     - longest: walker to slices
+     - 560
+     - 846
+     - 420
+
+We worked the lengths out from the placement table above.
 
 Budgets
 -------
 
-A port between two units is split at one time in the cycle, the same for
-both units. The driving unit gets an output delay that makes it deliver by
-that time, and the receiving unit an input delay of that time, so the two
-together never take more than the 2,500 ps cycle less the 50 ps uncertainty.
-Block ports keep the block's budget of 600 ps outside the block in each
-direction, and a port with a flop close behind it on at least one side meets
-the other unit at mid-cycle (1,225 ps).
+A net between two units is split at one time in the cycle, the split time.
+The driving unit gets an output delay that makes it deliver by the split
+time, and the receiving unit an input delay of the split time plus the wire
+allowance of that net, so the two units and the wire together never take
+more than the 2,500 ps cycle less the 50 ps uncertainty. Each split in
+``syn/constraint.sdc`` names the length of its wire from the table above,
+which ``split_cycle`` turns into picoseconds, and carries its reason. Block
+ports keep the block's budget of 600 ps outside the block in each
+direction. A unit port that no split names has a flop close behind it on at
+least one side. Such ports split the cycle evenly around 560 um of wire,
+the longest unnamed net in the floorplan (the fill payload from the walker
+to the far slices), so the driving unit delivers by 1,015 ps and the
+receiving unit gets the signal at 1,435 ps.
 
-The split times come from a timing run of the synthesized units stitched
-together as in ``abt_top``, before placement. Where a path crosses several
-units, each unit gets a share of that path's slack in proportion to its own
-delay on it. For example, the lookup path starts at the core request (600 ps
-after the clock), leaves the core port for the crossbar at 1,010 ps and
-reaches the slice at 1,620 ps, which leaves the slice 830 ps to the SRAM
-address. Each split in ``syn/constraint.sdc`` carries its reason.
-
-Layouts then moved a few splits between the two units on a net, where one
-side came out short and the other had time to spare. The two shares still
-add up to the cycle. The crossbar missed setup on the lookup payload and the
-grant by up to 11 ps after global routing, so three moves were made:
-
-- The grant reaches the core port at 1,630 ps instead of 1,610 ps. The core
-  port had 44 ps to spare from the grant to its request ready.
-- Only the valid, the scrub grant and the set bits of the page number
-  (bits 3 to 9) reach the slice's SRAM address. They meet the slice at
-  1,620 ps instead of 1,600 ps, because the placed slice had more than
-  250 ps to spare from them to its macros.
-- The rest of the lookup payload only loads the slice's cycle-1 registers
-  and meets the slice at 2,050 ps.
-
-Timed again with these splits, the crossbar's global-route database has
-14 ps of setup slack left, where it had -9 ps before. No crossbar layout
-has yet been run with them.
+The split times come from the synthesized units timed alone before
+placement (``make sta-<unit>``). Where a path crosses several units in one
+cycle, each unit gets a share of what the cycle leaves after the wires, in
+proportion to its own delay on the path, with a third added for placement
+(the core port's path from the walk response valid to the lookup valid
+takes 146 ps before placement and took 194 ps in its layout).
+For example, the fence handshake starts at the core request (600 ps after
+the clock). The core port decodes it and raises the fence valid by 800 ps,
+the engine gets it 173 ps later (230 um) and answers with its ready by
+1,400 ps, and the core port gets the ready at 1,573 ps and has until
+1,850 ps, the block's budget for the request ready.
 
 Unit ports are timed against the clock as it reaches the unit's own flops
 (the first register's clock pin), because the block's clock tree gives every
@@ -180,39 +529,55 @@ not reset with the block.
 Paths that cross several units in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four paths set most splits. Their slack in the stitched run before placement
-was:
+The splits are set by the paths that cross units and wires in one cycle.
+The budget below is for the lookup pipeline in which the slice registers
+what the crossbar sends in cycle 0, reads the SRAM from those registers in
+cycle 1 and compares in cycle 2, when its result leaves the slice toward
+the result merge and the miss table. It also assumes the core port's stall
+comes from flops and the engine takes its retire decision into a register
+at the start of a command. Times are in picoseconds after the clock.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 15 25
+   :widths: 40 60
 
    * - Path
-     - Slack
-     - Units
-   * - walker context select, G-cache search, walker step
-     - 60 ps
-     - walker, G cache
-   * - restart mark, miss table response cancel, core port stall, crossbar,
-       slice SRAM address
-     - 236 ps
-     - shootdown, miss table, core port, crossbar, slice
-   * - restart mark, tag map active mask, walker split report, engine
-       retirement, tag map retire mask, VS-cache clear
-     - 253 ps
-     - shootdown, tag map, walker, tag map, VS cache
-   * - walker context select, VS-cache search, walker step
-     - 259 ps
-     - walker, VS cache
+     - Budget
+   * - core request, lookup valid, grant, request ready
+     - core pins 600, core port to 980, wire 68, crossbar to 1,650,
+       wire 68, core port to 1,850, core pins 600
+   * - core request, fence valid, engine ready, request ready
+     - core pins 600, core port to 800, wire 173, engine to 1,400,
+       wire 173, core port to 1,850, core pins 600
+   * - crossbar select, slice input registers
+     - crossbar to 1,730, wire 570, slice 150
+   * - slice compare, result merge, core port response register and walk
+       response acknowledge, miss table
+     - slice to 1,150, wire 368, merge 450, wire 83, core port to 2,110,
+       wire 240, miss table 100
+   * - engine mark, tag map active mask, walker split report, engine
+       retire register
+     - engine to 400, wire 23, tag map to 540, wire 218, walker to 1,330,
+       wire 90, engine 1,030
+   * - engine retire register, tag map retire mask, slices, core ports and
+       VS cache
+     - engine to 300, wire 23, tag map to 900, wire 345, slice 1,205
+   * - tag map active mask, walker fill valid, slice fill queue
+     - tag map to 540, wire 218, walker to 1,380, wire 420, slice 650
+   * - walker step register, G-cache search, walker step
+     - walker to 820, wire 8, G cache to 1,850, wire 8, walker 592
+   * - walk start, walker, tag map read, walker
+     - miss table to 400, wire 53, walker to 520, wire 218, tag map to
+       1,400, wire 218, walker 832
+   * - core port key, tag map search, core port
+     - core port to 400, wire 150, tag map to 2,000, wire 150, core port
+       300
 
-The first and the last are fixed in the walker. Its select stage now copies
-the chosen context into step registers, so both cache keys leave flops, and
-the G-cache path gained about 430 ps. The walk takes the same cycles, because
-no context is written in the cycle it is selected except by the walk start,
-whose key the copy takes from the ports. The walker also keeps its output
-tag one-hot, which turns the mark and active checks on the retirement path
-into an AND-OR tree. The other two paths still cross four or five units in
-one cycle with a few tens of picoseconds for each.
+In this structure the walker's split report lands on the engine's retire
+register, so the retire mask no longer waits for the walker, and the only
+path through five units (restart mark, miss table cancel, core port stall,
+crossbar, slice SRAM address) is gone. The result path to the walk response
+acknowledge does not fit, see Results.
 
 Running a layout
 ----------------
@@ -400,6 +765,49 @@ own reports with estimated parasitics, is:
 The first walker row and the crossbar row are from layouts made before the
 pin and split changes above. No unit has yet passed with the current flow
 configuration and constraints.
+
+Before placement, each unit as it goes to layout was synthesized alone by
+the flow and timed with ``syn/sta.tcl`` against the current constraints
+(the two steps of ``make sta-<unit>``, run on the tree before the lookup and
+retirement changes). Only the paths below do not fit. The first four lie on
+the cycle-0 SRAM addressing, the stall from the walk response valid and the
+retire decision, which the rearranged lookup and the registered retire
+decision remove. The last two remain with the rearranged lookup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Unit
+     - Path
+     - Slack (ps)
+   * - ``abt_slice`` (8 superpage entries)
+     - lookup valid, page number and slot grants to the SRAM address and
+       the maintenance issue
+     - -623
+   * - ``abt_core_port``
+     - walk response valid to lookup valid
+     - -296
+   * - ``abt_shootdown``
+     - split report and split flags to the retire valid
+     - -1,457
+   * - ``abt_miss_table`` (reduced)
+     - slice result to the candidate key, where the plan registers it
+     - -24
+   * - ``abt_core_port``
+     - slice result to the walk response acknowledge
+     - -138
+   * - ``abt_miss_table`` (reduced)
+     - walk response acknowledge to the response registers
+     - -212
+
+The last two are one path. With the result leaving the slice in cycle 2,
+it reaches the core port at 2,050 ps (the slice by 1,150 ps, 600 um of wire
+and the result merge), and the core port still frees the response slot for
+a waiting walk response from that result in the same cycle. No split of
+the remaining 400 ps serves both the core port and the miss table. The
+core port must decide the slot from its own registers, or the miss table
+must take the acknowledge into a register.
 
 The slice's first detailed routing pass was stopped by the machine running
 out of memory at 8.1 GB, about a fifth of the way through, while other jobs
