@@ -237,9 +237,9 @@ split_cycle abt_ltag_map {rv_ltag*} abt_core_port {rv_ltag*} 1700 200
 # whose ready goes back out to the link partner.
 split_cycle abt_core_port {fn_valid} abt_shootdown {fn_valid*} 800 230
 split_cycle abt_shootdown {fn_ready*} abt_core_port {fn_ready} 1400 230
-split_cycle abt_cmd_regs {gq_valid} abt_shootdown {gq_valid} 300 220
-split_cycle abt_shootdown {gq_ready} abt_cmd_regs {gq_ready} 1480 220
-split_cycle abt_xlink {lr_valid} abt_shootdown {lr_valid} 1000 160
+split_cycle abt_cmd_regs {gq_valid} abt_shootdown {gq_valid} 350 220
+split_cycle abt_shootdown {gq_ready} abt_cmd_regs {gq_ready} 1400 220
+split_cycle abt_xlink {lr_valid} abt_shootdown {lr_valid} 820 160
 split_cycle abt_shootdown {lr_ready} abt_xlink {lr_ready} 1480 160
 split_cycle abt_shootdown {ls_valid} abt_xlink {ls_valid} 1800 160
 split_cycle abt_xlink {ls_ready} abt_shootdown {ls_ready} 400 160
