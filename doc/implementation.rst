@@ -673,8 +673,8 @@ prints them. Slack is the worst over all paths at the slow (WC) and fast
 (BC) corners after detailed routing and extraction, cells exclude fillers
 and taps, and time and memory are the whole flow's on an 8-core machine
 shared with other jobs. Three small units have passed, each with an earlier
-tree and an earlier constraint set. The current splits have not been
-through a complete layout of them yet.
+tree and with constraints that had no wire allowance. No unit has yet been
+laid out with the current constraints.
 
 .. list-table::
    :header-rows: 1
