@@ -787,10 +787,10 @@ decision remove. The last two remain with the rearranged lookup.
      - -623
    * - ``abt_core_port``
      - walk response valid to lookup valid
-     - -296
+     - -306
    * - ``abt_shootdown``
      - split report and split flags to the retire valid
-     - -1,457
+     - -1,487
    * - ``abt_miss_table`` (reduced)
      - slice result to the candidate key, where the plan registers it
      - -24

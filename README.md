@@ -111,7 +111,7 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | No unit has passed its layout with the current flow configuration and constraints, and `make pnr-check` fails. The constraints now give every net between two units a wire allowance from a floorplan of `abt_top` at 75 ps per 100 um, which holds only if the block keeps those nets off M2 (the router put a measured route on M2 at 94 ps per 100 um), and no block assembly exists yet to do so. No unit has been laid out with these constraints yet. Before placement, the slice (-623 ps), the core port (-296 ps) and the engine (-1,457 ps) fail them only on paths that the rearranged lookup, the stall from flops and the registered retire decision remove, and the slice result reaches the core port too late for its walk response acknowledge to reach the miss table in the same cycle (-138 ps in the core port, -212 ps in the miss table). The larger units need 11 to 15 GB each in detailed routing, so they run one at a time and take hours. Figures so far, on earlier constraints, are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | No unit has passed its layout with the current flow configuration and constraints, and `make pnr-check` fails. The constraints now give every net between two units a wire allowance from a floorplan of `abt_top` at 75 ps per 100 um, which holds only if the block keeps those nets off M2 (the router put a measured route on M2 at 94 ps per 100 um), and no block assembly exists yet to do so. No unit has been laid out with these constraints yet. Before placement, the slice (-623 ps), the core port (-306 ps) and the engine (-1,487 ps) fail them only on paths that the rearranged lookup, the stall from flops and the registered retire decision remove, and the slice result reaches the core port too late for its walk response acknowledge to reach the miss table in the same cycle (-138 ps in the core port, -212 ps in the miss table). The larger units need 11 to 15 GB each in detailed routing, so they run one at a time and take hours. Figures so far, on earlier constraints, are in the Aberlour-TLB implementation document (Results). |
 | open item | `make gate-test` | The gate-level test has not passed. Verilator 5.052 was stopped after 38 minutes (7.0 GB) on the 735,855-cell netlist before it had written any C++, because its module inlining slows down far faster than the cell count grows (a slice module takes a minute, the miss table module did not finish in eleven). `tb-smoke` did pass on a netlist with the synthesized core port and link units and RTL for the rest. Separately compiled blocks per unit (Verilator's hierarchical mode) have not been tried. |
 | open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` has not been run on the tree with it. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
 | open item | CI time | A whole `bash .ci/run` takes 33 minutes on 8 CPUs (verification plan, CI steps), a little over the half-hour aim, and needs about 175 CPU-minutes, so two CPUs would take at least 88 minutes. The coverage pass of every test takes 105 of those CPU-minutes and the formal proofs with the mutant rows 64. A run pinned to two CPUs was made only while the machine ran several other jobs, where its steps reached their limits, so the two-CPU figure has not been measured. |
