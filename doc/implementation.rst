@@ -138,16 +138,16 @@ bottom edge. Coordinates are in micrometres from the lower left corner.
         |  slice 0  |  slice 1  |  slice 2  |  slice 3  |
     567 +-----------+-----------+-----------+-----------+
         |  slice 4  |  slice 5  |  slice 6  |  slice 7  |
-    372 +-----------+--------+--+-----+----+-+---+------+--+
-        |  tag map  | engine | VS    |walker| G cache|PTE|
-    183 +--+--------+--------+--+----+------+--------+---+
-        |lk|  result merge      |  miss  |  command  |
-    146 +--+--+----+---+----+---+  table |  unit     |
-        | cp4 | cp5|scr| cp6| cp7|       |           |
-     73 +-----+----+---+----+----+       |           |
-        | cp0 | cp1|xbr| cp2| cp3|       |           |
-      0 +-----+----+---+----+----+-------+-----------+
-        0                       348     531         703
+    372 +-----------+--+--------+-+--------++--------+--+------+---+
+        |   tag map    |  engine  |   VS   |  walker | G cache |PTE|
+    183 +--+-----------+----------+-+------+-------+-+---------+-+-+
+        |lk|      result merge      |     miss     |   command   |
+    146 +--+--+-----+---+-----+-----+     table    |    unit     |
+        | cp4 | cp5 |scr| cp6 | cp7 |              |             |
+     73 +-----+-----+---+-----+-----+              |             |
+        | cp0 | cp1 |xbr| cp2 | cp3 |              |             |
+      0 +-----+-----+---+-----+-----+--------------+-------------+
+        0                          348            531           703
 
 The eight core ports and the crossbar form a cluster on the bottom edge,
 because the core's request, the crossbar's grant and the request ready make
