@@ -26,6 +26,7 @@ module abt_core_port_sva #(
     input logic res_valid,
     input logic res_hit,
     input logic wr_valid,
+    input logic wr_pending,
     input logic wr_ack,
     input logic [`ABT_ID_W-1:0] wr_id,
     input logic [`ABT_VPN_W-1:0] wr_vpn,
@@ -143,13 +144,17 @@ module abt_core_port_sva #(
 
   // walk responses
   a_walk_stall :
-  assert property (wr_valid && s1_valid_reg && s2_valid_reg |-> !lk_valid);
+  assert property (wr_pending && s1_valid_reg && s2_valid_reg |-> !lk_valid);
+  a_walk_pending :
+  assert property (wr_valid |-> wr_pending);
   a_walk_ack_valid :
   assert property (wr_ack |-> wr_valid);
+  // A restart mark may withdraw a waiting answer (the miss table's checker
+  // allows only that), so the port sees either the same answer or none.
   a_walk_hold :
-  assert property (wr_valid && !wr_ack |=> wr_valid && $stable({wr_id, wr_vpn}));
+  assert property (wr_valid && !wr_ack |=> !wr_valid || $stable({wr_id, wr_vpn}));
   a_walk_progress :
-  assert property (wr_valid |-> ##[0:3] wr_ack);
+  assert property (wr_valid |-> ##[0:3] (wr_ack || !wr_valid));
   a_walk_rsp :
   assert property (wr_ack |=> m_rsp_valid && !m_rsp_hit && m_rsp_id == walk_id_d1);
 

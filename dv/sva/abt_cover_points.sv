@@ -219,9 +219,9 @@ module abt_cover_points #(
   c_retire_split_in_scope :
   cover property (scope && stage == `ABT_STAGE_VS && short_range && !split_held && split_arriving);
   c_probe_one_page :
-  cover property (scope && !u_shootdown.retire_now && pages == 16'd0);
+  cover property (scope && !u_shootdown.cur_retire_reg && pages == 16'd0);
   c_probe_eight_pages :
-  cover property (scope && !u_shootdown.retire_now && pages == `ABT_PROBE_PAGES - 1);
+  cover property (scope && !u_shootdown.cur_retire_reg && pages == `ABT_PROBE_PAGES - 1);
 
   // Walk faults
   wire step_result = u_walker.step_live && u_walker.u_step.done;
@@ -448,14 +448,14 @@ bind abt_top abt_cover_points #(
 ) u_cover_points (
     .clk(clk),
     .rst_n(rst_n),
-    .slice_lookup(`ABT_COVER_SLICES(s1_lookup_reg)),
+    .slice_lookup(`ABT_COVER_SLICES(s2_valid_reg)),
     .slice_key_match(`ABT_COVER_SLICES(key_match)),
-    .slice_sp_hit(`ABT_COVER_SLICES(sp_hit)),
-    .slice_sp_size(`ABT_COVER_SLICES(sp_xlate[46:44])),
-    .slice_scrub(`ABT_COVER_SLICES(s1_scrub_reg)),
+    .slice_sp_hit(`ABT_COVER_SLICES(s2_sp_hit_reg)),
+    .slice_sp_size(`ABT_COVER_SLICES(s2_sp_xlate_reg[46:44])),
+    .slice_scrub(`ABT_COVER_SLICES(s2_scrub_reg)),
     .slice_fill_write(`ABT_COVER_SLICES(fill_write)),
     .slice_write_keep(`ABT_COVER_SLICES(ram_write_keep)),
-    .slice_scrub_set(`ABT_COVER_SLICES(s1_set_reg)),
+    .slice_scrub_set(`ABT_COVER_SLICES(s2_set_reg)),
     .slice_fill_set(`ABT_COVER_SLICES(maint_set)),
     .core_lookup_take(`ABT_COVER_CORES(lookup_take)),
     .core_local_take(`ABT_COVER_CORES(local_take)),
