@@ -154,21 +154,35 @@ split_cycle abt_scrubber {sweep_done} abt_ltag_map {sweep_done} 1150 90
 # Slice results leave the slice from the cycle-2 compare and pass the
 # result merge in abt_top (a core match and an OR over the eight slices,
 # about 450 ps before placement, 490 um from the far slice and 110 um from
-# the core ports) to the core ports' response registers. The miss table
-# registers them at its input.
-split_cycle abt_slice {res_*} abt_miss_table {res_*} 1150 590
+# the core ports) to the core ports' response registers.
+if {$design == "abt_slice"} {
+  budget {res_*} out [expr {$clk_period - $clk_uncertainty - 1150}] 30
+}
 if {$design == "abt_core_port"} {
   budget {res_valid res_hit res_xlate*} in [expr {1150 + 450 + round(600 * $wire_delay / 100.0)}] 50
 }
+
+# Misses are registered in abt_top, and only make synth times the slice
+# side of those flops. The miss table gets them as flop outputs after up to
+# 590 um of wire, because the flops also feed the slices' hold masks and
+# may sit at either end.
+if {$design == "abt_miss_table"} {
+  budget {res_*} in [expr {100 + round(590 * $wire_delay / 100.0)}] 50
+}
 split_cycle abt_slice {fill_done*} abt_miss_table {fd_*} 300 590
 
-# Restart marks withdraw a waiting walk response in the same cycle, and the
-# core port acknowledges the response in the slot that a missed lookup
-# leaves, which it knows only from the slice result.
+# Walk responses. A restart mark withdraws a waiting response in the same
+# cycle, and the core port acknowledges it from its own flops and wr_valid,
+# which the miss table's response registers take back in that cycle. The
+# engine's mark, 480 um of wire and the three unit shares split the cycle
+# in proportion to the units' delays before placement (miss table 382 ps
+# to wr_valid, core port 184 ps, miss table 321 ps from wr_ack). The core
+# port's stall reads wr_pending, which comes from a flop.
 split_cycle abt_shootdown {rs_valid rs_mask*} abt_miss_table {rs_valid rs_mask*} 340 20
 split_cycle abt_shootdown {rs_valid rs_mask*} abt_walker {rs_valid rs_mask*} 340 120
-split_cycle abt_miss_table {wr_valid*} abt_core_port {wr_valid} 900 320
-split_cycle abt_core_port {wr_ack} abt_miss_table {wr_ack*} 2110 320
+split_cycle abt_miss_table {wr_valid*} abt_core_port {wr_valid} 1050 320
+split_cycle abt_core_port {wr_ack} abt_miss_table {wr_ack*} 1620 320
+split_cycle abt_miss_table {wr_pending*} abt_core_port {wr_pending} 200 320
 
 # Retirement. The engine's mark reaches the map's active mask, which the
 # walker's split report follows into the engine's registered retire
