@@ -82,8 +82,9 @@ constraints meets its part of every path that crosses it.
 
 Cell counts are from the flow's synthesis of each unit alone. The slice and
 the core port are instantiated eight times in the block, and the glue logic
-of ``abt_top`` (the result routing from the slices to the core ports and a
-few ORs) belongs to no unit, so it is timed only by ``make synth``.
+of ``abt_top`` (the result routing from the slices to the core ports, the
+miss registers between the slices and the miss table, and a few ORs)
+belongs to no unit, so it is timed only by ``make synth``.
 
 Two units do not fit at full size. At 115,000 cells the miss table needs
 far more memory than the machine has (a 60,000-cell layout takes about
@@ -551,10 +552,15 @@ at the start of a command. Times are in picoseconds after the clock.
        wire 173, core port to 1,850, core pins 600
    * - crossbar select, slice input registers
      - crossbar to 1,730, wire 570, slice 150
-   * - slice compare, result merge, core port response register and walk
-       response acknowledge, miss table
-     - slice to 1,150, wire 368, merge 450, wire 83, core port to 2,110,
-       wire 240, miss table 100
+   * - slice compare, result merge, core port response register
+     - slice to 1,150, wire 368, merge 450, wire 83, core port 400
+   * - slice compare, miss registers in ``abt_top``, miss table
+     - slice to 1,150, wire up to 443, register, then from the clock
+       100, wire up to 443, miss table 1,907
+   * - engine restart mark, miss table withdraw, core port walk response
+       acknowledge, miss table response registers
+     - engine to 340, wire 15, miss table to 1,050, wire 240, core port to
+       1,620, wire 240, miss table 590
    * - engine mark, tag map active mask, walker split report, engine
        retire register
      - engine to 400, wire 23, tag map to 540, wire 218, walker to 1,330,
@@ -576,8 +582,26 @@ at the start of a command. Times are in picoseconds after the clock.
 In this structure the walker's split report lands on the engine's retire
 register, so the retire mask no longer waits for the walker, and the only
 path through five units (restart mark, miss table cancel, core port stall,
-crossbar, slice SRAM address) is gone. The result path to the walk response
-acknowledge does not fit, see Results.
+crossbar, slice SRAM address) is gone.
+
+The miss registers in ``abt_top`` feed both the miss table and the slices'
+hold masks, so they may sit at either end of the 590 um between them. The
+slice therefore delivers its results by 1,150 ps for the core ports, and
+the miss table takes them as flop outputs after the whole wire. Only
+``make synth`` times the slice side of those registers.
+
+The walk response handshake is a loop within one cycle. A restart mark from
+the engine can withdraw the miss table's ``wr_valid``, the core port turns
+``wr_valid`` into ``wr_ack`` with its own flops (the response slot is free
+when no lookup is in cycle 2 and no fence answer waits), and the miss
+table's response registers take ``wr_ack`` back. Before placement the
+three unit shares take 382 ps (restart mask to ``wr_valid``, reduced miss
+table), 184 ps (``wr_valid`` to ``wr_ack``) and 321 ps (``wr_ack`` to the
+response registers, with setup). With the engine's 355 ps and 480 ps of
+wire that ends at 1,722 ps, 728 ps inside the cycle, so the split gives
+each unit its delay plus about 80%. At 94 ps per 100 um (nets on M2) the loop
+still has 602 ps left. The core port's stall reads ``wr_pending``, a flop
+of the miss table, which arrives by 440 ps.
 
 Running a layout
 ----------------
@@ -672,15 +696,15 @@ Sign-off figures are those of ``make pnr-<unit>`` as ``syn/pnr_check.py``
 prints them. Slack is the worst over all paths at the slow (WC) and fast
 (BC) corners after detailed routing and extraction, cells exclude fillers
 and taps, and time and memory are the whole flow's on an 8-core machine
-shared with other jobs. Three small units have passed, each with an earlier
-tree and with constraints that had no wire allowance. No unit has yet been
-laid out with the current constraints.
+shared with other jobs. A run that was stopped and resumed from its last
+finished step counts only the steps that finished.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 9 9 9 9 9 7 9 8 8 5
+   :widths: 17 19 7 7 7 7 7 5 6 6 6 6
 
-   * - Unit
+   * - Make target
+     - Tree and constraints
      - Cells
      - Setup WC
      - Setup BC
@@ -691,7 +715,21 @@ laid out with the current constraints.
      - Hours
      - Peak GB
      - Pass
-   * - ``abt_xlink``
+   * - ``make pnr-abt_scrubber``
+     - tree before the lookup pipeline merge, current constraints (the
+       scrubber's RTL and constraints are the same on this tree)
+     - 695
+     - 99.1
+     - 132.0
+     - 44.2
+     - 32.3
+     - 0
+     - 0
+     - 0.44
+     - 1.5
+     - yes
+   * - ``make pnr-abt_xlink``
+     - earlier tree, constraints without wire allowance
      - 2,685
      - 120.8
      - 303.8
@@ -702,7 +740,8 @@ laid out with the current constraints.
      - 0.26
      - 2.6
      - yes
-   * - ``abt_core_port``
+   * - ``make pnr-abt_core_port``
+     - earlier tree, constraints without wire allowance
      - 4,507
      - 1.2
      - 94.8
@@ -713,21 +752,24 @@ laid out with the current constraints.
      - 0.71
      - 4.6
      - yes
-   * - ``abt_scrubber``
-     - 863
-     - 51.5
-     - 78.1
-     - 40.0
-     - 18.9
-     - 0
-     - 0
-     - 0.13
-     - 1.7
-     - yes
 
-The larger units have only reached global routing with the current
-configuration. Their worst setup slack at the slow corner, from the flow's
-own reports with estimated parasitics, is:
+The core port, the crossbar and the engine are in detailed routing with
+this tree and the current constraints and have no figures yet. After
+global routing the crossbar met its constraints by 4.2 ps and the core port
+missed them by 1.7 ps (the core request to ``lk_valid``), both with
+estimated parasitics. The engine's detailed routing (124 mm of global
+route) was held back while the other two ran, to keep the layouts within
+10 GB. The command unit was laid out from an earlier tree and constraints,
+and its detailed routing stopped twice before it finished, once when the
+machine ran out of memory with the router at 7.7 GB (144 mm of global
+route). The miss table, the slice, the walker, both walk caches, the tag
+map, the command unit, the PTE port and the link have not been laid out
+with this tree and the current constraints.
+
+The larger units have only reached global routing, all on the tree before
+the lookup pipeline merge and with earlier constraints. Their worst setup
+slack at the slow corner, from the flow's own reports with estimated
+parasitics, is:
 
 .. list-table::
    :header-rows: 1
@@ -757,57 +799,118 @@ own reports with estimated parasitics, is:
      - -2.5
      - -8.9
      - lookup payload to the slices
-   * - ``abt_core_port``
-     - -12.7
-     - -13.6
-     - walk response valid to lookup valid (180 ps in the unit)
 
 The first walker row and the crossbar row are from layouts made before the
-pin and split changes above. No unit has yet passed with the current flow
-configuration and constraints.
+pin and split changes above.
 
-Before placement, each unit as it goes to layout was synthesized alone by
+Before placement, each unit as it goes to layout is synthesized alone by
 the flow and timed with ``syn/sta.tcl`` against the current constraints
-(the two steps of ``make sta-<unit>``, run on the tree before the lookup and
-retirement changes). Only the paths below do not fit. The first four lie on
-the cycle-0 SRAM addressing, the stall from the walk response valid and the
-retire decision, which the rearranged lookup and the registered retire
-decision remove. The last two remain with the rearranged lookup.
+(``make sta-<unit>``). The table gives every path that failed on the tree
+before the lookup pipeline merge, and the same path on this tree, where the
+slice compares in cycle 2, the engine registers its retire decision, the
+core port stalls on ``wr_pending`` and acknowledges walk responses from its
+own flops, and misses are registered before the miss table. For the miss
+table only the timing step was run again after the constraints changed, on
+the netlist that the target had just synthesized.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 58 20
+   :widths: 18 37 13 32
 
    * - Unit
      - Path
-     - Slack (ps)
+     - Before the merge (ps)
+     - This tree (ps)
    * - ``abt_slice`` (8 superpage entries)
      - lookup valid, page number and slot grants to the SRAM address and
        the maintenance issue
      - -623
+     - gone, the SRAM is addressed from the input registers in cycle 1
    * - ``abt_core_port``
      - walk response valid to lookup valid
      - -306
+     - gone, ``wr_pending`` (a flop) to lookup valid +414.0
    * - ``abt_shootdown``
      - split report and split flags to the retire valid
      - -1,487
+     - gone, the retire decision is registered
    * - ``abt_miss_table`` (reduced)
-     - slice result to the candidate key, where the plan registers it
+     - slice result to the candidate key
      - -24
+     - +1,000.4, from the miss registers
    * - ``abt_core_port``
      - slice result to the walk response acknowledge
      - -138
+     - gone, ``wr_valid`` to ``wr_ack`` +145.7
    * - ``abt_miss_table`` (reduced)
      - walk response acknowledge to the response registers
      - -212
+     - +268.8
 
-The last two are one path. With the result leaving the slice in cycle 2,
-it reaches the core port at 2,050 ps (the slice by 1,150 ps, 600 um of wire
-and the result merge), and the core port still frees the response slot for
-a waiting walk response from that result in the same cycle. No split of
-the remaining 400 ps serves both the core port and the miss table. The
-core port must decide the slot from its own registers, or the miss table
-must take the acknowledge into a register.
+The worst slacks of the units on this tree are below. No path of these
+units fails before placement, and the walk response loop (Paths that cross
+several units in one cycle) has 728 ps to share. The walker, the walk
+caches, the tag map, the PTE port, the command unit, the link and the
+scrubber were not timed again on this tree, because the merge changed
+neither their RTL nor their constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 36 16
+
+   * - Make target
+     - Worst setup WC
+     - At
+     - Worst hold BC
+   * - ``make sta-abt_core_port``
+     - +60.1
+     - ``s_req_ready`` (block budgets)
+     - +16.7
+   * - ``make sta-abt_miss_table`` (reduced)
+     - +64.5
+     - ``wr_pending``
+     - +29.0
+   * - ``make sta-abt_shootdown``
+     - +26.7
+     - ``rs_mask``
+     - +27.0
+   * - ``make sta-abt_xbar``
+     - +146.4
+     - ``lk_grant``
+     - +30.7
+   * - ``make sta-abt_slice`` (8 superpage entries)
+     - -14.8
+     - ``res_xlate``
+     - -0.7
+
+Two paths of the slice do not fit on this tree. The hold figure is a
+flop-to-macro write data path with the ideal clock, which the flow repairs
+after clock tree synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Path
+     - Slack (ps)
+     - Where the cycle goes
+   * - crossbar select to the slice input registers (``scr_grant`` to the
+       scrubber mask register, ``lk_valid`` to the page number register)
+     - -8.9, -6.0
+     - The select steers the lookup or the scrub into the same input
+       registers and fans out over them (159 ps with setup, where the split
+       leaves 150). The crossbar needs its whole share, because after
+       global routing its payload takes 678 ps where it took 479 before
+       placement, and meets its split by 4.2 ps. With the slice's third for
+       placement the path is about 60 ps short. Registering both sources
+       and selecting after the register would take the select off it.
+   * - fill queue entry through the cycle-2 compare to ``res_xlate``
+     - -14.8
+     - An unsized gate after the queue register takes 278 ps, which the
+       flow will size at placement. The core port has 122 ps left on its
+       side of the split (``res_hit`` to the response register), so with
+       the 450 ps allowed for the result merge the path as a whole has
+       107 ps for placement, well below a third of the units' delay.
 
 The slice's first detailed routing pass was stopped by the machine running
 out of memory at 8.1 GB, about a fifth of the way through, while other jobs

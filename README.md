@@ -103,7 +103,7 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
-The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. The unit layouts have not passed yet. The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
+The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Of the units, only the scrubber has passed its layout with the current constraints. The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
 
 ## Known issues
 
@@ -111,7 +111,10 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | No unit has passed its layout with the current flow configuration and constraints, and `make pnr-check` fails. The constraints now give every net between two units a wire allowance from a floorplan of `abt_top` at 75 ps per 100 um, which holds only if the block keeps those nets off M2 (the router put a measured route on M2 at 94 ps per 100 um), and no block assembly exists yet to do so. No unit has been laid out with these constraints yet. Before placement, the slice (-623 ps), the core port (-306 ps) and the engine (-1,487 ps) fail them only on paths that the rearranged lookup, the stall from flops and the registered retire decision remove, and the slice result reaches the core port too late for its walk response acknowledge to reach the miss table in the same cycle (-138 ps in the core port, -212 ps in the miss table). The larger units need 11 to 15 GB each in detailed routing, so they run one at a time and take hours. Figures so far, on earlier constraints, are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, only `abt_scrubber` has passed (its RTL and constraints did not change in the lookup pipeline merge). `abt_core_port`, `abt_xbar` and `abt_shootdown` are in detailed routing with this tree and have no figures yet. The core port met its budgets after global routing except for the core request to `lk_valid`, 1.7 ps short with estimated parasitics. `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs`, `abt_ltag_map`, `abt_cmd_regs`, `abt_pte_port` and `abt_xlink` have not been laid out with this tree and these constraints. `abt_cmd_regs` was laid out from an earlier tree, and its detailed routing stopped twice without a result, once when the machine ran out of memory with the router at 7.7 GB. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. Before placement, no path of the core port, the reduced miss table, the engine or the crossbar fails on this tree, and the slice fails on the two paths below. Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
+| open item | crossbar to slice input | The crossbar's select reaches the slice input registers over 760 um of wire in the same cycle. Before placement the slice misses its share by 8.9 ps (`make sta-abt_slice`), because the select fans out over the input registers, and after global routing the crossbar meets its own share by only 4.2 ps (`make pnr-abt_xbar`). With the slice's placement margin the path is about 60 ps short. Registering both sources in the slice and selecting after the register would take the select off the path. |
+| open item | slice result to the core port | The cycle-2 compare against the fill queue reaches `res_xlate` 14.8 ps after the slice's split at 1,150 ps before placement (`make sta-abt_slice`), through one unsized gate that placement will size. With the core port's 122 ps on its side, the path from the slice through the result merge to the core port's response register has 107 ps left for placement, short of the third that the other budgets allow. |
 | open item | `make gate-test` | The gate-level test has not passed. Verilator 5.052 was stopped after 38 minutes (7.0 GB) on the 735,855-cell netlist before it had written any C++, because its module inlining slows down far faster than the cell count grows (a slice module takes a minute, the miss table module did not finish in eleven). `tb-smoke` did pass on a netlist with the synthesized core port and link units and RTL for the rest. Separately compiled blocks per unit (Verilator's hierarchical mode) have not been tried. |
 | open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` has not been run on the tree with it. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
 | open item | CI time | A whole `bash .ci/run` takes 33 minutes on 8 CPUs (verification plan, CI steps), a little over the half-hour aim, and needs about 175 CPU-minutes, so two CPUs would take at least 88 minutes. The coverage pass of every test takes 105 of those CPU-minutes and the formal proofs with the mutant rows 64. A run pinned to two CPUs was made only while the machine ran several other jobs, where its steps reached their limits, so the two-CPU figure has not been measured. |
@@ -120,7 +123,6 @@ None of the items below is a known data corruption or hang of the block.
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked only to depth 24 from reset. Planted faults show at step 17 (a tag never retired), step 21 (a probe that never clears) and step 27 (a sweep that never clears), so the default depth misses the last, which the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch in simulation. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. |
 | failing test | `tb-random_single_s2` | The core port's checker `a_walk_hold` requires a walk answer offered on `wr_valid` to stay until `wr_ack`, but the miss table withdraws a waiting answer in the cycle a restart mark covers its walk, as its own checker `a_response_held` allows. Since the slice gained its input registers, misses reach the table a cycle later, and with seed 108 a restart mark lands on a waiting answer of core 1 at cycle 51,890. The withdrawal is intended, so the two checkers disagree, and no wrong response was seen. The test passes with the same seed on the tree before this change. |
 | failing test | `tb-reset_during_sync` | At cycle 23,140 an inbound link command that waits for the engine (`lr_valid` without `lr_ready`) disappears, and the link checker `a_lr_stable` and the engine checker `a_lr_hold` fire. `lr_valid` follows the remote side's flit valid, and the remote cluster model withdraws its flit when it restarts, which is the likely cause (not confirmed from a trace). Since the slice gained its input registers, a fill holds the maintenance queue a cycle longer and commands by address last longer, so the command waits into the remote reset. The test passes with the same seed on the tree before this change. Not analysed further. |
-| open item | lookup result path | The slice result leaves the slice unregistered in cycle 2, and the core port decides from `res_hit` in the same cycle whether a walk or fence answer may take the response slot. That decision drives `wr_ack` into the miss table, so one path runs from the macro outputs through the way compare and the wire to the core port and on to the miss table's response state. `make synth` has not been run on this tree, so the path has not been timed. |
 | open item | lookup pipeline review | The lookup pipeline was rearranged (the slice registers its grants and compares in cycle 2, misses are registered before the miss table), which changes the architecture. It has not had a design review of its own, and the design review table does not cover it yet. Two rows there name the old cycles (R4, lookups in cycles 0 to 2 hold their tag, and R9, the 8:1 select in cycle 1). |
 | verification limit | no-stale harness timing | The `nostale` harness connects the slice results straight to the miss table, without the register that `abt_top` places in front of it, so its proofs see misses reach the table one cycle earlier than in the block. The depths of the planted faults given for that job (steps 17, 21 and 27) were found before the lookup pipeline gained its input register and have not been measured again. |
 | verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
