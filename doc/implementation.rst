@@ -728,6 +728,30 @@ finished step counts only the steps that finished.
      - 0.44
      - 1.5
      - yes
+   * - ``make pnr-abt_core_port``
+     - this tree and constraints
+     - 3,615
+     - 4.5
+     - 73.7
+     - 27.3
+     - 11.0
+     - 0
+     - 0
+     - 0.81
+     - 3.7
+     - yes
+   * - ``make pnr-abt_xbar``
+     - the merge commit, whose crossbar constraints are the current ones
+     - 3,503
+     - 18.2
+     - 341.2
+     - 46.2
+     - 32.2
+     - 0
+     - 0
+     - 0.98
+     - 3.2
+     - yes
    * - ``make pnr-abt_xlink``
      - earlier tree, constraints without wire allowance
      - 2,685
@@ -740,26 +764,13 @@ finished step counts only the steps that finished.
      - 0.26
      - 2.6
      - yes
-   * - ``make pnr-abt_core_port``
-     - earlier tree, constraints without wire allowance
-     - 4,507
-     - 1.2
-     - 94.8
-     - 38.0
-     - 12.6
-     - 0
-     - 0
-     - 0.71
-     - 4.6
-     - yes
 
-The core port, the crossbar and the engine are in detailed routing with
-this tree and the current constraints and have no figures yet. After
-global routing the crossbar met its constraints by 4.2 ps and the core port
-missed them by 1.7 ps (the core request to ``lk_valid``), both with
-estimated parasitics. The engine's detailed routing (124 mm of global
-route) was held back while the other two ran, to keep the layouts within
-10 GB. The command unit was laid out from an earlier tree and constraints,
+The core port's worst setup path runs from the core request to
+``lk_valid``, and the crossbar's from the lookup payload to the slices,
+which takes 1,712 ps of its 1,730 ps share. The engine is in detailed
+routing with this tree and the current constraints and has no figures yet.
+Its detailed routing (124 mm of global route) was held back while the
+other two ran, to keep the layouts within 10 GB. The command unit was laid out from an earlier tree and constraints,
 and its detailed routing stopped twice before it finished, once when the
 machine ran out of memory with the router at 7.7 GB (144 mm of global
 route). The miss table, the slice, the walker, both walk caches, the tag
@@ -899,10 +910,12 @@ after clock tree synthesis.
      - -8.9, -6.0
      - The select steers the lookup or the scrub into the same input
        registers and fans out over them (159 ps with setup, where the split
-       leaves 150). The crossbar needs its whole share, because after
-       global routing its payload takes 678 ps where it took 479 before
-       placement, and meets its split by 4.2 ps. With the slice's third for
-       placement the path is about 60 ps short. Registering both sources
+       leaves 150). The crossbar needs nearly its whole share, because
+       after global routing its payload took 678 ps where it took 479
+       before placement, and it meets its split by 18.2 ps after detailed
+       routing.
+       With the slice's third for placement the path is about 45 ps
+       short. Registering both sources
        and selecting after the register would take the select off it.
    * - fill queue entry through the cycle-2 compare to ``res_xlate``
      - -14.8

@@ -103,7 +103,7 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
-The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Of the units, only the scrubber has passed its layout with the current constraints. The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
+The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Of the units, the core port, the crossbar and the scrubber have passed their layouts with the current constraints. The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
 
 ## Known issues
 
@@ -111,9 +111,9 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, only `abt_scrubber` has passed (its RTL and constraints did not change in the lookup pipeline merge). `abt_core_port`, `abt_xbar` and `abt_shootdown` are in detailed routing with this tree and have no figures yet. The core port met its budgets after global routing except for the core request to `lk_valid`, 1.7 ps short with estimated parasitics. `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs`, `abt_ltag_map`, `abt_cmd_regs`, `abt_pte_port` and `abt_xlink` have not been laid out with this tree and these constraints. `abt_cmd_regs` was laid out from an earlier tree, and its detailed routing stopped twice without a result, once when the machine ran out of memory with the router at 7.7 GB. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. Before placement, no path of the core port, the reduced miss table, the engine or the crossbar fails on this tree, and the slice fails on the two paths below. Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, `abt_core_port` (+4.5 ps setup at the slow corner), `abt_xbar` (+18.2 ps) and `abt_scrubber` (+99.1 ps) have passed, the scrubber on the tree before the lookup pipeline merge, which did not change its RTL or constraints. `abt_shootdown` is in detailed routing with this tree and has no figures yet. `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs`, `abt_ltag_map`, `abt_cmd_regs`, `abt_pte_port` and `abt_xlink` have not been laid out with this tree and these constraints. `abt_cmd_regs` was laid out from an earlier tree, and its detailed routing stopped twice without a result, once when the machine ran out of memory with the router at 7.7 GB. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. Before placement, no path of the core port, the reduced miss table, the engine or the crossbar fails on this tree, and the slice fails on the two paths below. Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
-| open item | crossbar to slice input | The crossbar's select reaches the slice input registers over 760 um of wire in the same cycle. Before placement the slice misses its share by 8.9 ps (`make sta-abt_slice`), because the select fans out over the input registers, and after global routing the crossbar meets its own share by only 4.2 ps (`make pnr-abt_xbar`). With the slice's placement margin the path is about 60 ps short. Registering both sources in the slice and selecting after the register would take the select off the path. |
+| open item | crossbar to slice input | The crossbar's select reaches the slice input registers over 760 um of wire in the same cycle. Before placement the slice misses its share by 8.9 ps (`make sta-abt_slice`), because the select fans out over the input registers, and after detailed routing the crossbar meets its own share by only 18.2 ps (`make pnr-abt_xbar`). With the slice's placement margin the path is about 45 ps short. Registering both sources in the slice and selecting after the register would take the select off the path. |
 | open item | slice result to the core port | The cycle-2 compare against the fill queue reaches `res_xlate` 14.8 ps after the slice's split at 1,150 ps before placement (`make sta-abt_slice`), through one unsized gate that placement will size. With the core port's 122 ps on its side, the path from the slice through the result merge to the core port's response register has 107 ps left for placement, short of the third that the other budgets allow. |
 | open item | `make gate-test` | The gate-level test has not passed. Verilator 5.052 was stopped after 38 minutes (7.0 GB) on the 735,855-cell netlist before it had written any C++, because its module inlining slows down far faster than the cell count grows (a slice module takes a minute, the miss table module did not finish in eleven). `tb-smoke` did pass on a netlist with the synthesized core port and link units and RTL for the rest. Separately compiled blocks per unit (Verilator's hierarchical mode) have not been tried. |
 | open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` has not been run on the tree with it. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
