@@ -770,7 +770,11 @@ The core port's worst setup path runs from the core request to
 which takes 1,712 ps of its 1,730 ps share. The engine is in detailed
 routing with this tree and the current constraints and has no figures yet.
 Its detailed routing (124 mm of global route) was held back while the
-other two ran, to keep the layouts within 10 GB. The command unit was laid out from an earlier tree and constraints,
+other two ran, to keep the layouts within 10 GB. After global routing it
+missed its constraints by 20.1 ps with estimated parasitics, from its state
+to ``rs_mask`` (split at 340 ps). The miss table has 313 ps to spare on
+that net before placement, so the split could move later if the walker,
+which also takes the restart marks, allows it. The command unit was laid out from an earlier tree and constraints,
 and its detailed routing stopped twice before it finished, once when the
 machine ran out of memory with the router at 7.7 GB (144 mm of global
 route). The miss table, the slice, the walker, both walk caches, the tag

@@ -111,7 +111,7 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, `abt_core_port` (+4.5 ps setup at the slow corner), `abt_xbar` (+18.2 ps) and `abt_scrubber` (+99.1 ps) have passed, the scrubber on the tree before the lookup pipeline merge, which did not change its RTL or constraints. `abt_shootdown` is in detailed routing with this tree and has no figures yet. `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs`, `abt_ltag_map`, `abt_cmd_regs`, `abt_pte_port` and `abt_xlink` have not been laid out with this tree and these constraints. `abt_cmd_regs` was laid out from an earlier tree, and its detailed routing stopped twice without a result, once when the machine ran out of memory with the router at 7.7 GB. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. Before placement, no path of the core port, the reduced miss table, the engine or the crossbar fails on this tree, and the slice fails on the two paths below. Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, `abt_core_port` (+4.5 ps setup at the slow corner), `abt_xbar` (+18.2 ps) and `abt_scrubber` (+99.1 ps) have passed, the scrubber on the tree before the lookup pipeline merge, which did not change its RTL or constraints. `abt_shootdown` is in detailed routing with this tree and has no figures yet, and after global routing it missed its restart-mask split (340 ps) by 20.1 ps with estimated parasitics. `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs`, `abt_ltag_map`, `abt_cmd_regs`, `abt_pte_port` and `abt_xlink` have not been laid out with this tree and these constraints. `abt_cmd_regs` was laid out from an earlier tree, and its detailed routing stopped twice without a result, once when the machine ran out of memory with the router at 7.7 GB. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. Before placement, no path of the core port, the reduced miss table, the engine or the crossbar fails on this tree, and the slice fails on the two paths below. Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | crossbar to slice input | The crossbar's select reaches the slice input registers over 760 um of wire in the same cycle. Before placement the slice misses its share by 8.9 ps (`make sta-abt_slice`), because the select fans out over the input registers, and after detailed routing the crossbar meets its own share by only 18.2 ps (`make pnr-abt_xbar`). With the slice's placement margin the path is about 45 ps short. Registering both sources in the slice and selecting after the register would take the select off the path. |
 | open item | slice result to the core port | The cycle-2 compare against the fill queue reaches `res_xlate` 14.8 ps after the slice's split at 1,150 ps before placement (`make sta-abt_slice`), through one unsized gate that placement will size. With the core port's 122 ps on its side, the path from the slice through the result merge to the core port's response register has 107 ps left for placement, short of the third that the other budgets allow. |
