@@ -305,6 +305,27 @@ architecture document and the Aberlour-TLB interface specification.
        never takes it. Found by the tag-life proof (bmc trace at step 13).
      - ``make formal-nostale_tags.prove`` and ``prove2``, ``make
        formal-ltag_map``, ``test-ltag_map``
+   * - R27
+     - Thirteen rows of the mutant table named a line that no longer held
+       their old text, and the runner silently took the nearest match, so
+       the table no longer said where each fault sits.
+     - Low
+     - The line column was brought to where each row's text now is, with
+       every other column unchanged, and the runner prints each row whose
+       text has moved, with the recorded and the found line.
+     - ``make mutants-ci`` (the moved-row lines in its output)
+   * - R28
+     - The gate-level test never built on the full netlist, because
+       Verilator's inlining step takes time in proportion to the square of
+       each cell type's instance count, so one top-level test on the
+       synthesized design was never run.
+     - Medium
+     - Each unit module of the netlist is verilated as a library of its
+       own, and ``make gate-units`` runs the test with unit netlists in
+       place of their RTL. The build on the whole netlist has not run yet.
+     - ``make gate-units`` (nine unit modules pass ``tb-smoke``; the slices,
+       the miss table, the walker and the G-stage walk cache have not been
+       run) and ``make gate-test`` (not run)
 
 The lookup pipeline change was also worked through these cases, which held:
 lookups in every cycle from two before to two after a fill write, a probe
