@@ -279,8 +279,7 @@ architecture document and the Aberlour-TLB interface specification.
        in mid-traffic, each time with commands outstanding both ways, and
        checks the restart of the interface specification (Cross-cluster
        link, Restart) and a flit taken in the first cycle after each reset.
-     - ``tb-random_remote_resets``, listed as failing in the known issues
-       because its traffic outruns the testbench watchdog
+     - ``tb-random_remote_resets``
    * - R25
      - The no-stale bmc at depth 24 misses a sweep that never clears
        (step 27). The tag is swept, freed and resolved for a new context,

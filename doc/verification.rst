@@ -590,8 +590,8 @@ walk does not hand over its result. ``split_in_scope_cycle`` and
 ``split_scope_cycle_sweep`` sweep fences across that cycle and check that no
 stale piece survives.
 
-The seven ``c_start_hit_*`` cover points came after that run and have not
-been through a coverage pass yet. The figures of ``hit_at_engine_start``
+The seven ``c_start_hit_*`` cover points were counted in the coverage pass of
+the last whole CI run, which hit every point but the excluded one. The figures of ``hit_at_engine_start``
 show the swept lookup hitting at every offset up to the second after the
 start (the first, for the ASID fence), and held with ready low after that
 (see the exclusions below).

@@ -62,14 +62,14 @@ Top-level figures come from the default build against the memory model with 150-
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Hit latency, every hit under walk and shootdown load | exactly 3 cycles | 3 cycles (1,915 hits) | `make tb-hit_latency` |
+| Hit latency, every hit under walk and shootdown load | exactly 3 cycles | 3 cycles (1,935 hits) | `make tb-hit_latency` |
 | Warm nested miss, accept to response | 166 cycles | 163 cycles | `make tb-warm_nested_miss` |
 | Reads of a cold two-stage walk | 24 | 24 | `make tb-cold_nested_reads` |
 | Local fence acknowledge, worst, full load | 40 cycles | 10 cycles | `make tb-shootdown_bound_full_load` |
 | Global command local completion, worst, full load | 40 cycles | 12 cycles | `make tb-shootdown_bound_full_load` |
 | Remote command acknowledge, worst, full load | 40 cycles | 9 cycles | `make tb-shootdown_bound_full_load` |
 | Flush-all acknowledge, worst, full load | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
-| Acknowledge of commands accepted with all sixteen walks in flight, worst | 40 cycles | 12 cycles over 425 commands | `make tb-shootdown_bound_full_load` |
+| Acknowledge of commands accepted with all sixteen walks in flight, worst | 40 cycles | 12 cycles over 466 commands | `make tb-shootdown_bound_full_load` |
 | Reads in flight at the peak of that load | 16 | 16 | `make tb-shootdown_bound_full_load` |
 | Walk start to answer or restart, worst over all tests | 24 x (L + 32) cycles, L the measured memory latency | 4,441 cycles, against 5,448 with L = 195 | `make tb-random_nested` |
 | Scrubber sweep with no lookup load, start to done | 130 cycles | 130 cycles | `make tb-scrub_sweep_idle` |
@@ -78,11 +78,11 @@ Top-level figures come from the default build against the memory model with 150-
 | Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles (VA fence, global command) and -3 to +1 (ASID fence), all answered no later than the acknowledge, none after it (run on its own, not in the CI run) | `make tb-hit_at_engine_start` |
 | Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 397 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
 | Local tag wait in the tag-map unit bench, under churn | 216 cycles in that bench | 137 cycles | `make test-ltag_map` |
-| Unit and top-level tests, four builds | all pass | 87 of 87 | `make ci` (`test-cov` step) |
+| Unit and top-level tests, four builds | all pass | 89 of 89 | `make ci` (`test-cov` step) |
 | QEMU cases that agree with the reference model | 5 of 5 | 5 of 5 | `make qemu` |
-| RTL line coverage, all tests | 90% | 100.0% (1,790 of 1,790) | `make coverage` |
-| RTL branch coverage, all tests | 90% | 99.8% (812 of 814) | `make coverage` |
-| Test plan cover points hit | all | 154 of 154, one excluded as unreachable | `make coverage` |
+| RTL line coverage, all tests | 90% | 100.0% (1,827 of 1,827) | `make coverage` |
+| RTL branch coverage, all tests | 90% | 99.6% (828 of 831) | `make coverage` |
+| Test plan cover points hit | all | 160 of 160, two excluded as unreachable | `make coverage` |
 | SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 507 s) | `make formal` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
 | No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU | `make formal-nostale.bmc` |
@@ -125,13 +125,11 @@ None of the items below is a known data corruption or hang of the block.
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. In the two-CPU run the cache served 71% of the mutant compiles, but the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header and each copy compiled a header of its own. The Makefile now sets the ccache sloppiness (`pch_defines`, `time_macros`) that stores it, and a CI run with that setting has not been measured. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds the planted faults that show at step 17 (a tag never retired) and step 23 (a probe that never clears). A sweep that never clears shows only at step 29, after the tag is freed and handed out again, and that path is left to the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag. In simulation the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch it. The tag-life invariants have no simulation twin yet. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
-| failing test | `tb-reset_during_sync` | At cycle 23,140 an inbound link command that waits for the engine (`lr_valid` without `lr_ready`) disappears, and the link checker `a_lr_stable` and the engine checker `a_lr_hold` fire. `lr_valid` follows the remote side's flit valid, and the remote cluster model withdraws its flit when it restarts, which is the likely cause (not confirmed from a trace). Since the slice gained its input registers, a fill holds the maintenance queue a cycle longer and commands by address last longer, so the command waits into the remote reset. The test passes with the same seed on the tree before this change. Not analysed further. |
 | open item | pipeline model time | The Murphi pipeline model takes 440 to 461 s on two threads on a loaded machine (`make model`), past the five-minute limit, after request IDs became a scalarset and idle fields were cut (Aberlour-TLB formal models, Pipeline model). Further cuts are listed there and have not been made. |
 | open item | link inbound command | An inbound remote command is offered to the engine straight from the link's address flit, so the block input reaches the engine's start cycle, and a reset of the remote cluster can withdraw a command that waits for the engine. The engine then picks another source, which the interface specification (Cross-cluster link, Restart) now states, and the link checkers allow only that withdrawal. A one-command inbound buffer in `abt_xlink` that takes the block input off the engine's path was tried and is not merged: its link proof (`xlink.both`) did not close and two top-level tests had not passed on it. |
 | verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
-| failing test | `tb-random_remote_resets` | The test's traffic does not finish within the testbench's 400,000-cycle watchdog (2,294 of about 3,200 responses, core 0 with 8 lookups outstanding, 36,689 memory reads at one per 11 cycles, longest miss 34,008 cycles). No checker or model check failed before it. All three remote resets happened with commands outstanding both ways, and the link synchronized again after each, but the checks at the end of the test (the flit in the first cycle after each reset, the resends, `DONE_COUNT`) did not run. Run with the watchdog at 1,000,000 cycles (`+MAX_CYCLES=1000000`, the limit `tb-shootdown_bound_full_load` sets), the same test passes in 543,282 cycles with every check: three resets in traffic, the held flit taken in the first cycle after each, three commands sent again and 96 remote commands acknowledged. The test is sized too long for the default watchdog, and the block is not shown to hang. |
 | verification limit | engine start cycle | `tb-hit_at_engine_start` presents a lookup to a covered page from another core in every cycle from three before the start of a VA fence, an ASID fence and a global command by VA to three after it. Every such lookup accepted up to the second cycle after the start (the first, for the ASID fence) hit and answered no later than the acknowledge. A lookup presented later is held with ready low and misses, so no hit is accepted in the third cycle after a start and the cover point `c_start_hit_after_3` is excluded. Remote commands and VS-stage and G-stage commands are not swept this way. |
 | testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
 | testbench | Verilator 5.052 | `$past()`, `$stable()` and `$rose()` of a net declared inside a generate loop give wrong values for every index but 0, and a property of the form `a ##1 b \|-> x \|\| y` is never checked. Every checker was read for both, and four assertions now compare against registered copies (among them `abt_xbar_sva` `a_scr_urgent`, which had never been checked). A local variable set after `fork ... join_none` is not seen by the forked loops, so the testbench uses static members there. |
