@@ -19,10 +19,10 @@ const
   FLUSH_SWEPT_AT_DRAIN: true;
 
 type
-  tag_t: 0..NTAG-1;
+  tag_t: scalarset(NTAG);
   key_t: 0..NKEY-1;
   id_t: scalarset(NID);
-  way_t: 0..NWAY-1;
+  way_t: scalarset(NWAY);
   piece_t: enum { PA, PB };
   tstate_t: enum { FREE, ACTIVE, RETIRED };
   kind_t: enum { VA, ASID, ALL };
@@ -147,6 +147,31 @@ end;
 function key_covered(kind: kind_t; cmdkey: key_t; k: key_t): boolean;
 begin
   return kind = ALL | cmdkey = k;
+end;
+
+function first_way(w: way_t): boolean;
+begin
+  for v: way_t do
+    return v = w;
+  end;
+end;
+
+function first_tag(t: tag_t): boolean;
+begin
+  for u: tag_t do
+    return u = t;
+  end;
+end;
+
+function free_tags(): 0..NTAG;
+var
+  n: 0..NTAG;
+begin
+  n := 0;
+  for t: tag_t do
+    if map[t].state = FREE then n := n + 1; end;
+  end;
+  return n;
 end;
 
 function held(t: tag_t): boolean;
@@ -302,14 +327,17 @@ ruleset
   os_op: 0..5;          -- 0 idle, 1..2 VA edit and fence, 3..4 ASID, 5 flush-all
   start: boolean;
   mem: boolean;
-  victim: way_t
+  victim: way_t;
+  fresh: tag_t
 do
 rule "cycle"
   (os_op = 0 | (!cmd_valid & eng = E_IDLE))
   & (!start | (cmd_valid & eng = E_IDLE))
   & (!mem | walk.state = READ)
   & (core_op != 2 | core_key = SPLIT_KEY)
-  & (victim = 0 | (set_a[0].valid & set_a[1].valid & qphase = 3))
+  & (first_way(victim) | (qphase = 3 & forall w: way_t do set_a[w].valid end))
+  & (first_tag(fresh)
+     | (map[fresh].state = FREE & free_tags() > 1 & isundefined(port_tag) & core_op != 3))
 ==>
 var
   hold_now: tagmask_t;
@@ -514,7 +542,7 @@ begin
     end;
     if !resolve_ok then
       for t: tag_t do
-        if !alloc & map[t].state = FREE then
+        if !alloc & map[t].state = FREE & (free_tags() = 1 | t = fresh) then
           alloc := true;
           assert !hold_now[t] "tag reused while still held";
           map[t].state := ACTIVE;
