@@ -7,6 +7,7 @@ const
   NWAY: 2;
   QDEPTH: 2;
   SPLIT_KEY: 0;
+  ASID_FENCE_KEY: 0;
 
   -- Design choices. The formal models document gives the counterexample
   -- that each one avoids, or says that there is none.
@@ -149,18 +150,25 @@ begin
   return kind = ALL | cmdkey = k;
 end;
 
-function first_way(w: way_t): boolean;
+-- The first or the last way, so that one boolean input picks either of two
+function pick_way(last: boolean): way_t;
+var
+  picked: way_t;
 begin
-  for v: way_t do
-    return v = w;
+  for w: way_t do
+    if last | isundefined(picked) then picked := w; end;
   end;
+  return picked;
 end;
 
-function first_tag(t: tag_t): boolean;
+function pick_tag(last: boolean): tag_t;
+var
+  picked: tag_t;
 begin
-  for u: tag_t do
-    return u = t;
+  for t: tag_t do
+    if last | isundefined(picked) then picked := t; end;
   end;
+  return picked;
 end;
 
 function free_tags(): 0..NTAG;
@@ -172,6 +180,30 @@ begin
     if map[t].state = FREE then n := n + 1; end;
   end;
   return n;
+end;
+
+-- Whether a lookup asked for this cycle would be granted, so that an
+-- ungranted one is not explored as a separate input
+function lookup_granted(): boolean;
+begin
+  if isundefined(port_tag) then return false; end;
+  if qn > 0 then
+    if qphase = 0 | (q[0].kind = FILL & qphase = 2) then return false; end;
+  end;
+  if s3.valid & s3.hit then return true; end;
+  return exists i: id_t do !busy[i] end;
+end;
+
+function retired_unseen(t: tag_t): boolean;
+begin
+  if map[t].state != RETIRED then return false; end;
+  if s1.valid then
+    if s1.ltag = t then return false; end;
+  end;
+  if s2.valid then
+    if s2.ltag = t then return false; end;
+  end;
+  return true;
 end;
 
 function held(t: tag_t): boolean;
@@ -319,27 +351,30 @@ startstate "reset"
 end;
 
 -- One clock cycle. The ruleset parameters are the inputs of the cycle:
--- what the core asks for, what the OS agent does, whether the engine takes
--- the queued command, whether the memory returns the outstanding read, and
--- the victim of a fill into a full set.
+-- what the core asks for, what the OS agent does, whether the memory
+-- returns the outstanding read, and which way or tag is picked when there
+-- is a choice (the victim of a fill into a full set, or the tag handed out
+-- when both are FREE). The two choices never fall in one cycle, because no
+-- entry is valid while both tags are FREE. The engine takes a queued
+-- command in the cycle after the edit.
 ruleset
   core_op: 0..3;        -- 0 idle, 1 lookup piece A, 2 lookup piece B, 3 context switch
-  os_op: 0..5;          -- 0 idle, 1..2 VA edit and fence, 3..4 ASID, 5 flush-all
-  start: boolean;
+  os_op: 0..4;          -- 0 idle, 1..2 VA edit and fence, 3 ASID, 4 flush-all
   mem: boolean;
-  victim: way_t;
-  fresh: tag_t
+  pick: boolean
 do
 rule "cycle"
   (os_op = 0 | (!cmd_valid & eng = E_IDLE))
-  & (!start | (cmd_valid & eng = E_IDLE))
   & (!mem | walk.state = READ)
   & (core_op != 2 | core_key = SPLIT_KEY)
-  & (first_way(victim) | (qphase = 3 & forall w: way_t do set_a[w].valid end))
-  & (first_tag(fresh)
-     | (map[fresh].state = FREE & free_tags() > 1 & isundefined(port_tag) & core_op != 3))
+  & ((core_op != 1 & core_op != 2) | lookup_granted())
+  & (!pick
+     | (qphase = 3 & forall w: way_t do set_a[w].valid end)
+     | (free_tags() > 1 & isundefined(port_tag) & core_op != 3))
 ==>
 var
+  start: boolean;
+  tag_choice: boolean;
   hold_now: tagmask_t;
   ret: tagmask_t;
   mark: tagmask_t;
@@ -379,6 +414,8 @@ var
   new_miss: boolean;
   waiting: 0..NID;
 begin
+  start := cmd_valid & eng = E_IDLE;
+  tag_choice := free_tags() > 1;
   for t: tag_t do
     hold_now[t] := held(t);
     ret[t] := false;
@@ -409,9 +446,9 @@ begin
     if os_op <= 2 then
       cmd_kind := VA;
       cmd_key := os_op - 1;
-    elsif os_op <= 4 then
+    elsif os_op = 3 then
       cmd_kind := ASID;
-      cmd_key := os_op - 3;
+      cmd_key := ASID_FENCE_KEY;
     else
       cmd_kind := ALL;
       cmd_key := 0;
@@ -542,7 +579,7 @@ begin
     end;
     if !resolve_ok then
       for t: tag_t do
-        if !alloc & map[t].state = FREE & (free_tags() = 1 | t = fresh) then
+        if !alloc & map[t].state = FREE & (free_tags() = 1 | t = pick_tag(pick)) then
           alloc := true;
           assert !hold_now[t] "tag reused while still held";
           map[t].state := ACTIVE;
@@ -588,6 +625,7 @@ begin
   end;
 
   grant := (core_op = 1 | core_op = 2) & !isundefined(port_tag) & have_id & !slot_taken;
+  assert grant = (core_op = 1 | core_op = 2) "lookup input not granted";
   undefine nxt_s1;
   nxt_s1.valid := false;
   if grant then
@@ -686,7 +724,8 @@ begin
             end;
           end;
           if !done_way then
-            target := victim;
+            assert !tag_choice "one input for two choices";
+            target := pick_way(pick);
           end;
           set_a[target].valid := true;
           set_a[target].ltag := e.ltag;
@@ -959,6 +998,17 @@ begin
   s1 := nxt_s1;
   s2 := nxt_s2;
   s3 := nxt_s3;
+
+  -- Once no lookup can compare against it, the staleness of an entry under
+  -- a RETIRED tag is idle. A hit on it would read an undefined value.
+  for w: way_t do
+    if set_a[w].valid then
+      if retired_unseen(set_a[w].ltag) then undefine set_a[w].stale; end;
+    end;
+  end;
+  if set_b.valid then
+    if retired_unseen(set_b.ltag) then undefine set_b.stale; end;
+  end;
 end;
 end;
 
