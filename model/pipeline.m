@@ -7,7 +7,6 @@ const
   NWAY: 2;
   QDEPTH: 2;
   SPLIT_KEY: 0;
-  ASID_FENCE_KEY: 0;
 
   -- Design choices. The formal models document gives the counterexample
   -- that each one avoids, or says that there is none.
@@ -18,6 +17,10 @@ const
   SPLIT_BYPASS: false;
   HOLD_AFTER_FILL: 2;
   FLUSH_SWEPT_AT_DRAIN: true;
+
+  -- Cuts for run time, 1 and 2 to undo them
+  START_WAIT: 0;
+  ASID_CONTEXTS: 1;
 
 type
   tag_t: scalarset(NTAG);
@@ -355,16 +358,18 @@ end;
 -- returns the outstanding read, and which way or tag is picked when there
 -- is a choice (the victim of a fill into a full set, or the tag handed out
 -- when both are FREE). The two choices never fall in one cycle, because no
--- entry is valid while both tags are FREE. The engine takes a queued
--- command in the cycle after the edit.
+-- entry is valid while both tags are FREE. With START_WAIT at 0 the engine
+-- takes a queued command in the cycle after the edit.
 ruleset
   core_op: 0..3;        -- 0 idle, 1 lookup piece A, 2 lookup piece B, 3 context switch
-  os_op: 0..4;          -- 0 idle, 1..2 VA edit and fence, 3 ASID, 4 flush-all
+  os_op: 0..3+ASID_CONTEXTS;  -- 0 idle, 1..2 VA edit and fence, then ASID, then flush-all
   mem: boolean;
-  pick: boolean
+  pick: boolean;
+  wait: 0..START_WAIT
 do
 rule "cycle"
   (os_op = 0 | (!cmd_valid & eng = E_IDLE))
+  & (wait = 0 | (cmd_valid & eng = E_IDLE))
   & (!mem | walk.state = READ)
   & (core_op != 2 | core_key = SPLIT_KEY)
   & ((core_op != 1 & core_op != 2) | lookup_granted())
@@ -414,7 +419,7 @@ var
   new_miss: boolean;
   waiting: 0..NID;
 begin
-  start := cmd_valid & eng = E_IDLE;
+  start := wait = 0 & cmd_valid & eng = E_IDLE;
   tag_choice := free_tags() > 1;
   for t: tag_t do
     hold_now[t] := held(t);
@@ -446,9 +451,9 @@ begin
     if os_op <= 2 then
       cmd_kind := VA;
       cmd_key := os_op - 1;
-    elsif os_op = 3 then
+    elsif os_op < 3 + ASID_CONTEXTS then
       cmd_kind := ASID;
-      cmd_key := ASID_FENCE_KEY;
+      cmd_key := os_op - 3;
     else
       cmd_kind := ALL;
       cmd_key := 0;
