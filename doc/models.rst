@@ -31,22 +31,20 @@ counterexample, and when a verifier exits non-zero. It is not part of CI.
      - 13,500,444
      - 218 s
    * - ``model/pipeline.m``
-     - 1,653,340
-     - 12,385,156
-     - 440 s
+     - 336,240
+     - 1,242,830
+     - 23 s
 
 The figures come from ``make model`` with two verifier threads
-(``MODEL_THREADS``, 2 by default), the pipeline row from a second run with
-``MODELS=pipeline``, on a shared 8-core host with a load average of about 26.
-A model must finish within five minutes on two threads, or be cut down. The
-pipeline model was cut down as its section below says, but in this run it
-still took more than five minutes (a repeat run took 461 s), so that limit
-is not met. The cut took
-the model from 5,709,162 states, with the design constants of the earlier
-engine, to 1,653,340. The first step of the cut (the request IDs and most
-idle fields) gave 1,889,520 states in 357 s in another ``make model`` run on
-the same host, so the time depends on the host's load as much as on the
-states.
+(``MODEL_THREADS``, 2 by default) on a shared 8-core host. The link row is
+from a run with a load average of about 26. The pipeline row is from a later
+run of the whole target with a load average of about 21, which took 184 s
+from an empty build folder, translation and compilation included, and 141 s
+of it in the link model. A model must finish within five minutes on two
+threads, or be cut down, and the pipeline model was cut down as its section
+below says. The time depends on the host's load as much as on the states.
+Before the last cut the pipeline model took 440 to 461 s with a load average
+of about 26, and 137 s with one of about 10.
 
 Each model states the no-stale property as an assertion that the verifier
 evaluates in every state it reaches. In the link model it is checked when an
@@ -59,9 +57,9 @@ copy of the models with one fault planted in each: a link engine that
 acknowledges a remote command without applying it, and a drain of two cycles
 instead of three in the pipeline model. Each run stopped on its no-stale
 assertion, the link model after 2,351 states and the pipeline model after
-595,913 states (263 s on one thread, on a copy of the model as cut down
-below, built with the options of ``make model``), and the verifier exited
-with an error, which fails ``make model``.
+217,791 states (15 s, on a copy of the model as cut down below, built and
+run with the options of ``make model``), and the verifier exited with an
+error, which fails ``make model``.
 
 Each model keeps its design choices as constants at the top of the file.
 Changing them as the counterexample tables below say, and running the model
@@ -223,8 +221,9 @@ What it contains
 
 Every rule of the model is one clock cycle, and its parameters are the
 inputs of that cycle: what the core asks for, what the OS agent does, whether
-the engine takes the queued command, whether the memory returns the
-outstanding read, and the victim way when both ways are valid.
+the memory returns the outstanding read, and which way or tag is taken where
+there is a choice (the victim of a fill into a full set, or the tag handed
+out when both tags are FREE).
 
 * One core port with two contexts (two ASIDs), a local-tag register that is
   resolved through the map, two request IDs and a context switch.
@@ -252,13 +251,14 @@ outstanding read, and the victim way when both ways are valid.
   its answer and fill, and the window after the fill in which it stays
   matchable. Misses wait in the table and attach to a matching walk, and
   the oldest waiting miss takes the free context.
-* The engine running VA fences (probe, or retire when a covered tag is
-  split), ASID fences and flush-all. Its scope step applies the retirement,
+* The engine running VA fences on either context (probe, or retire when a
+  covered tag is split), ASID fences on context 0 and flush-all. Its scope step applies the retirement,
   the restart marks and the flush in one cycle, then the probe goes in
   behind queued fills, and the drain ends in the acknowledge.
-* The OS agent, which edits a page table and then queues the command. Every
-  copy of the edited translation (entries, queued fills, the walk's data,
-  results in flight) is marked stale at the edit.
+* The OS agent, which edits a page table and then queues the command, which
+  the engine takes in the next cycle. Every copy of the edited translation
+  (entries, queued fills, the walk's data, results in flight) is marked
+  stale at the edit.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +272,12 @@ outstanding read, and the victim way when both ways are valid.
      - 8
    * - Contexts (ASIDs)
      - 2
+     - any
+   * - Contexts that an ASID fence can name
+     - 1
+     - any
+   * - Cycles from the page-table edit to the engine's start
+     - 1
      - any
    * - Request IDs
      - 2
@@ -321,35 +327,96 @@ PLRU (the victim is chosen freely). The window in which a finished walk stays
 matchable only saves a second walk, because a fill replaces a matching way,
 so the model cannot see it fail.
 
-The model was cut down to finish within five minutes. Nothing was taken out
-of the design it follows, and the sizes in the table above are unchanged.
-The cut is in how states are counted:
+Cuts for run time
+~~~~~~~~~~~~~~~~~
 
-* The request IDs are a scalarset, so the verifier stores one state for two
-  that differ only by swapping the IDs. The design never uses the value of an
-  ID, only whether two are equal, so every collision still has a stored
-  state. For the reduction to be exact, no rule may prefer one ID by its
-  value. A lookup takes the first free ID, which is exact, because two free
-  IDs appear nowhere else in the state. The walk context goes to the oldest
-  waiting miss, as in the design, and each waiting miss records whether
-  another one has waited longer. Before the cut it went to the lower ID.
+The model must finish within five minutes on two threads. It had 5,709,162
+states with the design constants of the earlier engine and 1,653,340 before
+its last cut, and it now has 336,240. We found the variables that split the
+most states by dropping each from the stored states in turn and counting
+what was left. The tag map, the walk, the core's context, the miss table and
+the command waiting for the engine came out on top. Most of the cut changes
+only how states are counted and leaves every behavior in. Two steps leave
+behavior out. Each is a constant at the top of the file, and with both set
+back the model has 641,473 states and passes as well.
+
+These steps keep every behavior:
+
+* The request IDs, the tags and the ways are scalarsets, so the verifier
+  stores one state for all that differ only by a renaming. The design never
+  uses the value of an ID, a local tag or a way, only whether two are equal,
+  so every collision still has a stored state. For the reduction to be
+  exact, no rule may prefer one value to another. A lookup takes the first
+  free ID, and a fill the first invalid way, which is exact because two free
+  IDs, or two invalid ways, are identical in the state. The walk context goes
+  to the oldest waiting miss, as in the design, and each waiting miss records
+  whether another one has waited longer. The victim of a fill into a full
+  set, and the tag handed out when both tags are FREE, are inputs of the
+  cycle. The tags and ways took the model from 1,653,340 states to 689,606.
 * Fields that no rule reads in a state are undefined there or held at a
   fixed value, so that two states that differ only in them are one state:
-  the command fields once the engine has started, the engine's mask once
-  the probe is queued or the command retires, its retire and flush flags once used, the local tag and piece of
-  a hit in cycle 3 (a hit holds no tag), the staleness of a walk read that
-  will be dropped, and the registered hold of a tag that is not RETIRED,
-  because the map reads only a RETIRED tag's hold. With
-  ``FLUSH_SWEPT_AT_DRAIN`` false a tag can be freed in its retirement cycle,
-  so there every hold is kept. A flag that no rule read (the port waiting for
-  a tag) was removed.
-* The victim way is an input only in a cycle in which a fill writes a full
-  set. This changes no state, and saves the rule firings that repeated every
-  other cycle once for each way.
+  the command fields once the engine has started, the engine's mask once the
+  probe is queued or the command retires, its retire and flush flags once
+  used, the local tag and piece of a hit in cycle 3 (a hit holds no tag),
+  the staleness of a walk read that will be dropped, the staleness of an
+  entry under a RETIRED tag once no lookup in cycle 1 or 2 carries that tag,
+  and the registered hold of a tag that is not RETIRED, because the map
+  reads only a RETIRED tag's hold. With ``FLUSH_SWEPT_AT_DRAIN`` false a tag
+  can be freed in its retirement cycle, so there every hold is kept. A read
+  of an undefined field stops the run with an error, so a field undefined by
+  mistake cannot pass unseen. The retired entries' staleness took the model
+  to 641,473 states.
+* Inputs that would give the same successor are offered once. A lookup
+  request is an input only in a cycle in which the port would take it, and
+  one boolean input picks both the victim and the new tag. The two never
+  fall in one cycle, because no entry is valid while both tags are FREE, and
+  the model asserts this. The verifier copies the state and evaluates the
+  guard once for every combination of inputs, so this saves time without
+  changing a state. One input for both choices, instead of one for each,
+  took ``make model MODELS=pipeline`` from 26 s to 17 s in two runs on the
+  same host.
 
-The figure in the table under Running the models is for the model after the
-cut, which still runs past five minutes on a loaded host. A further cut was
-not made. The counterexamples below were all found again after the cut.
+These steps leave behavior out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 40 30
+
+   * - Constant
+     - States after
+     - What it leaves out
+     - Test that covers it
+   * - ``START_WAIT`` 0
+     - 550,082
+     - The engine takes the command in the cycle after the page-table edit,
+       so the model never leaves a queued command waiting. Lookups, walks and
+       fills between the edit and the start are left out beyond that one
+       cycle. Every alignment of the start against the pipeline is still
+       reached, because the edit can come in any cycle, and a copy made
+       before the edit is as stale as one made after it.
+     - ``tb-inval_on_leaf_return`` (edit and fence swept over the cycles
+       around a leaf PTE return, the fence waiting a cycle or two for the
+       engine), ``tb-hit_at_engine_start`` (hits from three cycles before the
+       start to three after it)
+   * - ``ASID_CONTEXTS`` 1
+     - 336,240
+     - ASID fences name only context 0, the context with the split page.
+       Context 1 is still retired by eviction and by flush-all, and an ASID
+       fence on context 0 reaches the same steps with a set B entry as well.
+       What is left out is an ASID fence of a context that has no split
+       page while the other context walks or hits.
+     - ``tb-resolve_during_retire``, ``tb-hit_at_engine_start`` and
+       ``tb-waiting_miss_after_asid_fence``, all with ASID fences on host
+       contexts without a split page
+
+Each state count above comes from a run of the verifier built with the
+options of ``make model``. Three further cuts were tried on the model of
+689,606 states and not kept. With ``HOLD_AFTER_FILL`` at 0 it grew to
+796,662 states, because walks are freed and started again more often. One
+request ID gave 177,011 states, but it leaves out two requests in flight and
+every collision in the miss table. Dropping the VA fence on context 1 gave
+543,187 states, but then a probe would never find an entry of its context,
+because a walk of context 0 sets the split flag before its fill is written.
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
@@ -442,9 +509,10 @@ Counterexamples
        retire decision counts a split reported in the start cycle.
 
 Each counterexample was found again on a copy of the model after the cut,
-with one constant flipped, one verifier thread and the options of
-``make model``. The first failure the verifier reports can be an earlier
-symptom of the same fault than the one described above.
+with one constant flipped and the options of ``make model``, two threads
+included. The first failure the verifier reports can be an earlier symptom
+of the same fault than the one described above. With two threads the number
+of states searched before the failure changes a little from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -456,24 +524,24 @@ symptom of the same fault than the one described above.
      - Time
    * - ``DRAIN_CYCLES`` 2
      - stale translation after the acknowledge
-     - 595,913
-     - 263 s
+     - 217,791
+     - 15 s
    * - ``RESOLVE_SKIPS_RETIRING`` false
      - the port holds only ACTIVE tags
-     - 29
+     - 25
      - 0 s
    * - ``LOOKUPS_HOLD_TAGS`` false
      - read of an undefined value, the key of a FREE tag read by a walk
-     - 3,084
+     - 3,071
      - 0 s
    * - ``FLUSH_SWEPT_AT_DRAIN`` false
      - tag reused while still held
-     - 278
+     - 225
      - 0 s
    * - ``MARK_IN_SCOPE_CYCLE`` false
      - stale translation after the acknowledge
-     - 946,243
-     - 333 s
+     - 304,451
+     - 18 s
 
 Tests from the counterexamples
 ------------------------------
