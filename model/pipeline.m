@@ -18,7 +18,7 @@ const
   HOLD_AFTER_FILL: 2;
   FLUSH_SWEPT_AT_DRAIN: true;
 
-  -- Cuts for run time, 1 and 2 to undo them
+  -- Cuts for run time. START_WAIT 1 and ASID_CONTEXTS 2 undo them.
   START_WAIT: 0;
   ASID_CONTEXTS: 1;
 
