@@ -33,13 +33,13 @@ counterexample, and when a verifier exits non-zero. It is not part of CI.
    * - ``model/pipeline.m``
      - 336,240
      - 1,242,830
-     - 23 s
+     - 26 s
 
 The figures come from ``make model`` with two verifier threads
 (``MODEL_THREADS``, 2 by default) on a shared 8-core host. The link row is
 from a run with a load average of about 26. The pipeline row is from a later
-run of the whole target with a load average of about 21, which took 184 s
-from an empty build folder, translation and compilation included, and 141 s
+run of the whole target with a load average of 22 to 24, which took 189 s
+from an empty build folder, translation and compilation included, and 140 s
 of it in the link model. A model must finish within five minutes on two
 threads, or be cut down, and the pipeline model was cut down as its section
 below says. The time depends on the host's load as much as on the states.
