@@ -252,9 +252,10 @@ out when both tags are FREE).
   matchable. Misses wait in the table and attach to a matching walk, and
   the oldest waiting miss takes the free context.
 * The engine running VA fences on either context (probe, or retire when a
-  covered tag is split), ASID fences on context 0 and flush-all. Its scope step applies the retirement,
-  the restart marks and the flush in one cycle, then the probe goes in
-  behind queued fills, and the drain ends in the acknowledge.
+  covered tag is split), ASID fences on context 0 and flush-all. Its scope
+  step applies the retirement, the restart marks and the flush in one cycle,
+  then the probe goes in behind queued fills, and the drain ends in the
+  acknowledge.
 * The OS agent, which edits a page table and then queues the command, which
   the engine takes in the next cycle. Every copy of the edited translation
   (entries, queued fills, the walk's data, results in flight) is marked
