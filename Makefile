@@ -127,16 +127,19 @@ mutants-ci:
 MUTANT_FIRST ?= M08 M23 M14
 export MUTANT_FIRST
 
-# CI steps, one after another, each under its own limit in minutes. A limit
-# leaves room for its step on two CPUs, and a hang in any one step, stopped
-# at its limit, still leaves the run inside the 120 minutes that CI allows.
-# Every step runs even after a failure, and each prints its wall and CPU
-# time. A step runs in its own session, because the time-outs inside it
-# start process groups of their own, and whatever is left of the session is
-# killed.
+# CI steps, one after another, each under its own limit in minutes and under
+# what is left of the run's budget, whichever ends first. The budget counts
+# from CI_START (seconds since the epoch), which .ci/run sets before its
+# package installs, so a hang in any step fails that step and the whole run
+# still ends inside the 120 minutes that CI allows. Every step runs even after
+# a failure, and each prints its wall and CPU time. A step runs in its own
+# session, because the time-outs inside it start process groups of their own,
+# and whatever is left of the session is killed.
 CI_STEPS := lint-elab test-cov coverage-ci qemu-ci formal-mutants
-CI_LIMIT_lint-elab := 15
-CI_LIMIT_test-cov := 75
+CI_BUDGET ?= 115
+CI_START ?= $(shell date +%s)
+CI_LIMIT_lint-elab := 10
+CI_LIMIT_test-cov := 70
 CI_LIMIT_coverage-ci := 5
 CI_LIMIT_qemu-ci := 10
 CI_LIMIT_formal-mutants := 60
@@ -153,18 +156,24 @@ CI_TIMES = times >$(BUILD)/ci.times
 CI_CPU = awk 'NR == 2 { split($$0, part, /[ms]+/); printf "%.0f", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' $(BUILD)/ci.times
 
 ci:
-	@mkdir -p $(BUILD); status=0; $(CI_TIMES); total=$$($(CI_CPU)); \
+	@mkdir -p $(BUILD); status=0; end=$$(($(CI_START) + $(CI_BUDGET) * 60)); \
+	$(CI_TIMES); total=$$($(CI_CPU)); \
 	for entry in $(foreach s,$(CI_STEPS),$(s)=$(CI_LIMIT_$(s))); do \
-	  step=$${entry%=*} limit=$${entry#*=} start=$$SECONDS; \
+	  step=$${entry%=*} limit=$$(($${entry#*=} * 60)) start=$$SECONDS; \
+	  left=$$((end - $$(date +%s))) stop="its $${entry#*=} minute limit"; \
+	  [ $$left -ge $$limit ] || limit=$$left stop="the end of the $(CI_BUDGET) minute budget"; \
+	  if [ $$limit -le 0 ]; then \
+	    echo "ci step $$step: FAIL, not started, no time left in the budget"; status=1; continue; \
+	  fi; \
 	  $(CI_TIMES); cpu=$$($(CI_CPU)); \
-	  setsid timeout -k 10 $${limit}m $(MAKE) --no-print-directory $$step \
+	  setsid timeout -k 10 $$limit $(MAKE) --no-print-directory $$step \
 	    MUTANT_BASELINE=$(COV_DIR)/results.txt & \
 	  session=$$!; wait $$session; code=$$?; \
 	  pkill -KILL -s $$session; \
 	  $(CI_TIMES); cpu="$$(($$($(CI_CPU)) - cpu)) s CPU"; \
 	  case $$code in \
 	    0) verdict=pass;; \
-	    124|137) verdict="FAIL, stopped at its $$limit minute limit" cpu="CPU not counted";; \
+	    124|137) verdict="FAIL, stopped at $$stop" cpu="CPU not counted";; \
 	    *) verdict=FAIL;; \
 	  esac; \
 	  [ $$code -eq 0 ] || status=1; \
