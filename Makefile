@@ -23,9 +23,11 @@ XLINK_min := 0
 
 # Simulation builds. Verilator only writes the model, and its C++ is compiled
 # through this make, so that -j bounds the compile jobs of every build at once.
-# Each split is its own C++ file, so ccache serves every file that an edit
-# leaves unchanged.
-VL_EXE := --main --exe --timing --output-groups 0
+# Every compile loads the precompiled header, about a second of CPU, so
+# Verilator joins the small testbench class files into a few groups. At 24
+# groups it leaves each split of the RTL a file of its own, so ccache still
+# serves every split that a mutant leaves unchanged.
+VL_EXE := --main --exe --timing --output-groups 24
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
@@ -98,8 +100,8 @@ $(TEST_BINS:%=bin-time-%): bin-time-%:
 
 # The longest runs start first, so that none of them is left running alone
 # at the end
-TEST_FIRST := tb-shootdown_bound_full_load tb-reset_in_traffic tb-shootdown_bound_nolink \
-  tb-random_nested_s2 tb-reset_one_cycle tb-random_resets tb-random_nested_s3
+TEST_FIRST := tb-random_remote_resets tb-shootdown_bound_full_load tb-reset_in_traffic \
+  tb-shootdown_bound_nolink tb-random_nested_s2 tb-reset_one_cycle tb-random_resets tb-random_nested_s3
 TEST_ORDER = $(filter $(TEST_FIRST),$(TOP_TESTS)) $(UNIT_TESTS) $(filter-out $(TEST_FIRST),$(TOP_TESTS))
 
 test:

@@ -1150,12 +1150,11 @@ Continuous integration
 ----------------------
 
 ``bash .ci/run`` installs the packages that the checks use and then runs
-``make ci``. Its steps run one after another, each in its own process session
-and under its own time limit, and every step runs even after an earlier one
-has failed. Within a step the work is spread over ``NPROC`` jobs, the CPU
-count unless it is set, and ``TEST_JOBS`` and ``MUTANT_JOBS`` can set the test
-and mutant parallelism on their own. Each step prints its verdict, its wall
-time and its CPU time.
+``make ci``. Its steps run one after another, each in its own process session,
+and every step runs even after an earlier one has failed. Within a step the
+work is spread over ``NPROC`` jobs, the CPU count unless it is set, and
+``TEST_JOBS`` and ``MUTANT_JOBS`` can set the test and mutant parallelism on
+their own. Each step prints its verdict, its wall time and its CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -1170,10 +1169,10 @@ time and its CPU time.
    * - ``lint-elab``
      - Verilator and slang lint and Yosys elaboration of the four builds, all
        side by side
-     - 15
+     - 10
    * - ``test-cov``
      - every unit and top-level test, once, on coverage builds
-     - 75
+     - 70
    * - ``coverage-ci``
      - the coverage report and its targets, from the data of ``test-cov``
      - 5
@@ -1185,12 +1184,18 @@ time and its CPU time.
        against their ``kill`` tests, the two side by side
      - 60
 
-Each limit was set to leave room for its step on two CPUs, and a hang in
-any one step, stopped at its limit, still leaves the run inside the
-120 minutes that CI allows. A step that reaches its limit fails, and whatever is left of its
-session is killed. Formal and the mutants share a step because the longest
-proof (``xlink.both``, 8 to 15 CPU-minutes) runs on one CPU, and the mutant
-builds use the others meanwhile.
+A step stops at its own limit or at the end of the run's budget of
+115 minutes, whichever comes first. The budget counts from the start of
+``.ci/run``, before the installs, so a hang in any step fails that step and
+the run still ends inside the 120 minutes that CI allows. A step that finds
+no time left fails without starting. Whatever is left of a stopped step's
+session is killed. Each limit leaves its step about half again its expected
+time on two CPUs, and the limits need not add up to the budget. From the
+figures below we expect a healthy run on two CPUs to take about 85 minutes,
+which has not been measured yet.
+Formal and the mutants share a step because the longest proof
+(``xlink.both``, 8 to 21 CPU-minutes) runs on one CPU, and the mutant builds
+use the other meanwhile.
 
 Two whole runs were timed, each in a clean clone. The first ran with an
 empty ``HOME`` on all eight CPUs of a machine, on an earlier tree, and its
@@ -1258,6 +1263,57 @@ header. The Makefile now sets the ccache sloppiness that stores it, and a
 two-CPU run with that setting has not been made. The failed run took
 115 minutes in all, inside the 120-minute limit because the stopped step was
 cut at its own limit.
+
+The build of a top-level coverage model is most of ``test-cov``. On commit
+db93658 we verilated and compiled the default model by hand, with the
+settings of ``make COVERAGE=1``, pinned to two CPUs of the 8-CPU machine
+while a synthesis, a layout and other jobs ran on it. Verilator took 42 s of
+CPU and wrote 80.7 MB of C++ in 219 files, about what it wrote on commit
+10a2853 (79.1 MB), so the model itself has not grown. The C++ compile
+(``make -j2``, without ccache) took these CPU times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Compile of the default coverage model
+     - CPU (s)
+     - Note
+   * - one file per split (``--output-groups 0``)
+     - 910
+     - the previous setting
+   * - the same through a cold ccache
+     - 922
+     - the cache costs about 1%
+   * - ``--output-groups 24``
+     - 755
+     - the setting now in use
+   * - ``--output-groups 16``
+     - 668
+     - joins splits of the RTL too
+   * - everything at ``-O0``
+     - 612
+     - ``tb-smoke`` runs 4 times slower
+
+Every compile loads the 128 MB precompiled header, which costs about 0.9 s
+of CPU, and 149 of the 219 files hold testbench classes of a few kilobytes.
+At 24 groups Verilator joins the small class files into a few groups and
+leaves every split of the RTL in a file of its own, so a mutant still
+misses the cache only on the splits that hold its line (two files for M03,
+one for M14). At 16 groups it also joins RTL splits in twos and threes, and
+every mutant row would then recompile whole groups. ``tb-smoke`` gives the
+same coverage data, byte for byte, from the models built at 0 and 24
+groups. ``-O0`` was not taken, because the tests' run time would grow far
+more than the compile time shrinks. The walker bench's own ``-O1`` for every
+C++ file cost 4% of its build (100 s against 96 s), within the noise of
+these runs, and it was left as it is.
+
+The longest tests, each run alone on the default coverage model under the
+same load, took these CPU times: ``tb-random_remote_resets`` 282 s,
+``tb-random_resets`` 131 s, ``tb-random_nested`` 94 s, ``tb-hit_latency``
+72 s, ``tb-random_single`` 40 s and ``tb-random_single_s2`` 30 s.
+``tb-random_remote_resets`` is the newest and the longest, and it starts
+first, so that it does not run alone at the end of the step.
 
 Status
 ------

@@ -52,7 +52,7 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 | `make gate-test` | One top-level test (`tb-smoke` by default) in Verilator on the `make synth` netlist, each unit module compiled as a library of its own |
 | `make gate-units` | The same test with the unit netlists in `GATE_UNIT_NETLISTS` in place of their RTL |
 
-CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Each step of `make ci` runs under its own time limit and prints its wall and CPU time. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
+CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Each step of `make ci` runs under its own time limit and under a budget of 115 minutes that counts from the start of `.ci/run`, and prints its wall and CPU time. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
 
 The register header for software is `sw/include/abt_regs.h`. The specification is in `doc/`, and the Aberlour-TLB implementation document (`doc/implementation.rst`) describes the unit layouts, their port budgets and the gate-level checks.
 
@@ -121,8 +121,8 @@ None of the items below is a known data corruption or hang of the block.
 | open item | slice result to the core port | The cycle-2 compare against the fill queue reaches `res_xlate` 14.8 ps after the slice's split at 1,150 ps before placement (`make sta-abt_slice`), through one unsized gate that placement will size. With the core port's 122 ps on its side, the path from the slice through the result merge to the core port's response register has 107 ps left for placement, short of the third that the other budgets allow. |
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the 735,855-cell netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and it was stopped after 38 minutes at 7.0 GB. `make gate-test` now verilates and compiles each unit module as a library of its own, but it has not been run, because `make synth` of this RTL had not finished. `make gate-units` passed `tb-smoke` with nine unit netlists in place of their RTL. The slices, the miss table, the walker and the G-stage walk cache have no gate-level test run yet, because the slices differ in `SLICE_ID` and need the whole netlist, and the flow runs of the others were stopped before they finished, for lack of time. |
 | open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` of the tree with it (d065142) was started and had not finished after 2 hours 45 minutes on a fully loaded machine, about 80 minutes of it in ABC on the miss table module alone. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
-| open item | CI time | A whole `bash .ci/run` on this tree took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim, and no run has been made on a quiet machine. In that run the compiler cache served 4,375 of 4,870 mutant compiles (90%), against 71% before precompiled headers were stored. On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` passed in 55 minutes, 52 of them in `test-cov`, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done, so the run failed after 115 minutes. The proofs of that step had passed after 23 minutes, and the mutant rows ran out of time (mutant build cost, below). |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. In the two-CPU run the cache served 71% of the mutant compiles, but the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header and each copy compiled a header of its own. The Makefile now sets the ccache sloppiness (`pch_defines`, `time_macros`) that stores it, and a CI run with that setting has not been measured. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
+| open item | CI time | A whole `bash .ci/run` on commit 8af941d took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), and the default coverage model's compile took 910 s of CPU when measured pinned to two CPUs, so much of the growth in the build figures is the load of the machine they were taken on. The newest test, `tb-random_remote_resets`, adds 282 s of CPU. The C++ files of the testbench classes are now joined into groups (`--output-groups 24`), which cut the default model's compile to 755 s of CPU (verification plan, Continuous integration). On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` of commit bba1acd passed in 55 minutes, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done. A whole two-CPU run of this tree has not been made. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds the planted faults that show at step 17 (a tag never retired) and step 23 (a probe that never clears). A sweep that never clears shows only at step 29, after the tag is freed and handed out again, and that path is left to the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag. In simulation the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch it. The tag-life invariants have no simulation twin yet. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | open item | pipeline model time | The Murphi pipeline model takes 440 to 461 s on two threads on a loaded machine (`make model`), past the five-minute limit, after request IDs became a scalarset and idle fields were cut (Aberlour-TLB formal models, Pipeline model). Further cuts are listed there and have not been made. |

@@ -54,8 +54,8 @@ target. The build and the run of a row have separate time limits (`MUTANT_BUILD_
 running tests, and rows marked `waived` are not run.
 
 A mutant is built exactly like the coverage pass, with the RTL instrumented and assertions on, and its copy
-keeps the build folder at the same place in its tree. Verilator writes one C++ file per split
-(`--output-groups 0`), and ccache (`OBJCACHE=ccache`, cache under the build folder, with the `pch_defines` and `time_macros`
+keeps the build folder at the same place in its tree. Verilator writes one C++ file per split of the RTL
+(`--output-groups 24` joins only the small testbench class files), and ccache (`OBJCACHE=ccache`, cache under the build folder, with the `pch_defines` and `time_macros`
 sloppiness that it needs to store Verilator's precompiled header) then serves every
 compile that the mutant leaves unchanged from the coverage pass's own builds, so a top-level mutant only
 runs Verilator and compiles the few splits that hold its line. Without ccache on the path the runs still
