@@ -100,11 +100,26 @@ Invariants
    * - Handshake rules (valid held until ready, stable payload, no valid or
        ready during reset)
      - SVA on every port and every internal valid/ready pair
+   * - ``s_core_req_ready`` is low only in the cases listed in the interface
+       specification (Core requests)
+     - Core request monitor of the testbench, in every top-level test (below)
    * - Link rules (at most four outstanding, acknowledges in order, no flit
        between a header and its address)
      - SVA in ``abt_xlink`` and in the remote cluster model
    * - No FIFO overflow or underflow
      - SVA bound to ``abt_fifo``
+
+The core request monitor flags a cycle in which a core presents a request
+and ``s_core_req_ready`` is low without one of the listed reasons. It accepts
+an outstanding fence, counted up to and including the cycle of its response,
+and a fence that waits for the engine. A lookup is also allowed to wait when
+lookups of the core were accepted in both of the two cycles before and a walk
+or fence answer may be waiting, which the monitor assumes whenever a lookup of
+the core is still unanswered more than three cycles after its accept. Slot
+grants and local tags cannot be seen at the ports, so a lookup that needs a
+slice is never flagged. What the monitor does flag is a context write, a
+request with op 3 or a lookup that the port answers itself (modes table) held
+without a reason, and the test then fails with the core and the cycle.
 
 Targets
 -------
@@ -221,6 +236,24 @@ Review cases
        HFENCE.VVMA by address for a third piece swept from six cycles before
        to fourteen after the leaf's R beat. Every piece looked up after the
        acknowledge must use the new leaf.
+   * - R19
+     - ``probe_behind_fill``, ``test-slice``
+     - Cores 0 and 2 miss on two pages of one slice in the same cycle, so
+       the later fill queues behind the earlier one. The later page is
+       remapped and fenced by address in a cycle swept from one before to
+       seven after its leaf R beat, so the probe queues behind its fill.
+       Cores 4 to 7 look the page up in every cycle in even rounds, and in
+       odd rounds an ASID fence from core 3 starts a sweep and the slice is
+       left idle, so a lookup or a scrub takes the slot between the fill's
+       read and write. Every lookup of the page accepted after the fence
+       response must return the new page. The slice bench queues a fill and
+       then a probe of the same page, hands the slot of the fill's read cycle
+       to a lookup of the page, a scrub of its set or both (with one write
+       slot refused), and checks that no maintenance request is raised in
+       that slot and that lookups accepted from ``prb_done`` on miss.
+   * - R20
+     - every top-level test
+     - The core request monitor checks the ready rule (Invariants)
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -463,6 +496,10 @@ These cover points must each be hit:
   with half a command received, a resend, and an acknowledge dropped before
   ``SYNC_ACK``
 - every register access kind (read, write, W1C, SLVERR)
+- a probe that reads its set right after a 4 KiB fill of that set, after
+  waiting behind the fill while a lookup or a scrub took the slot between
+  the fill's read and write (``c_probe_behind_fill_lookup``,
+  ``c_probe_behind_fill_scrub``)
 - a hit of a lookup to a covered page accepted at each offset from three
   cycles before an engine start to three after it (``c_start_hit_before_3``
   to ``c_start_hit_after_3``)

@@ -19,6 +19,10 @@ module abt_cover_points #(
     input wire [`ABT_NSLICE-1:0] slice_write_keep,
     input wire [`ABT_NSLICE*`ABT_SET_W-1:0] slice_scrub_set,
     input wire [`ABT_NSLICE*`ABT_SET_W-1:0] slice_fill_set,
+    input wire [`ABT_NSLICE-1:0] slice_fill_read,
+    input wire [`ABT_NSLICE-1:0] slice_probe_read,
+    input wire [`ABT_NSLICE-1:0] slice_superpage_fill,
+    input wire [`ABT_NSLICE*3-1:0] slice_queue_count,
 
     // core ports
     input wire [`ABT_NCORE-1:0] core_lookup_take,
@@ -120,6 +124,55 @@ module abt_cover_points #(
 
   c_scrub_skips_fill :
   cover property (|scrub_keeps_fill);
+
+  // Probe of a set read right after a 4 KiB fill of that set, when the probe
+  // was already queued in the slot between the fill's read and write and a
+  // lookup or a scrub took that slot. The slot's operation reaches cycle 2 in
+  // the fill's write cycle, and the queue count is taken two cycles earlier.
+  reg [NSLICE*3-1:0] queue_count_q1;
+  reg [NSLICE*3-1:0] queue_count_q2;
+  reg [NSLICE-1:0] after_fill_lookup_reg;
+  reg [NSLICE-1:0] after_fill_scrub_reg;
+  reg [NSLICE*SET_W-1:0] after_fill_set_reg;
+  wire [NSLICE-1:0] probe_after_lookup;
+  wire [NSLICE-1:0] probe_after_scrub;
+  integer q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count_q1 <= {NSLICE * 3{1'b0}};
+      queue_count_q2 <= {NSLICE * 3{1'b0}};
+      after_fill_lookup_reg <= {NSLICE{1'b0}};
+      after_fill_scrub_reg <= {NSLICE{1'b0}};
+      after_fill_set_reg <= {NSLICE * SET_W{1'b0}};
+    end else begin
+      queue_count_q1 <= slice_queue_count;
+      queue_count_q2 <= queue_count_q1;
+      for (q = 0; q < NSLICE; q = q + 1) begin
+        if (slice_fill_write[q]) begin
+          after_fill_lookup_reg[q] <= slice_lookup[q] && queue_count_q2[q*3+:3] > 3'd1;
+          after_fill_scrub_reg[q] <= slice_scrub[q] && queue_count_q2[q*3+:3] > 3'd1;
+          after_fill_set_reg[q*SET_W+:SET_W] <= slice_fill_set[q*SET_W+:SET_W];
+        end else if (slice_fill_read[q] || slice_probe_read[q] || slice_superpage_fill[q]) begin
+          after_fill_lookup_reg[q] <= 1'b0;
+          after_fill_scrub_reg[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  generate
+    for (s = 0; s < NSLICE; s = s + 1) begin : g_probe_after
+      wire same_set = slice_fill_set[s*SET_W+:SET_W] == after_fill_set_reg[s*SET_W+:SET_W];
+      assign probe_after_lookup[s] = slice_probe_read[s] && after_fill_lookup_reg[s] && same_set;
+      assign probe_after_scrub[s] = slice_probe_read[s] && after_fill_scrub_reg[s] && same_set;
+    end
+  endgenerate
+
+  c_probe_behind_fill_lookup :
+  cover property (|probe_after_lookup);
+  c_probe_behind_fill_scrub :
+  cover property (|probe_after_scrub);
 
   // Urgent sweep and tag eviction
   c_urgent_sweep :
@@ -457,6 +510,10 @@ bind abt_top abt_cover_points #(
     .slice_write_keep(`ABT_COVER_SLICES(ram_write_keep)),
     .slice_scrub_set(`ABT_COVER_SLICES(s2_set_reg)),
     .slice_fill_set(`ABT_COVER_SLICES(maint_set)),
+    .slice_fill_read(`ABT_COVER_SLICES(fill_read)),
+    .slice_probe_read(`ABT_COVER_SLICES(probe_read)),
+    .slice_superpage_fill(`ABT_COVER_SLICES(superpage_fill)),
+    .slice_queue_count(`ABT_COVER_SLICES(queue_count_reg)),
     .core_lookup_take(`ABT_COVER_CORES(lookup_take)),
     .core_local_take(`ABT_COVER_CORES(local_take)),
     .core_satp_sv48(`ABT_COVER_CORES(satp_sv48)),

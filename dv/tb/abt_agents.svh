@@ -53,6 +53,9 @@ class abt_core_agent;
   bit fence_wait;
   int accepted;
 
+  // Lookups accepted one and two cycles ago, for the ready rule
+  bit [1:0] lookup_history;
+
   function new(int core, virtual abt_tb_if vif, abt_model model);
     this.core = core;
     this.vif = vif;
@@ -92,6 +95,44 @@ class abt_core_agent;
       it.done = 1;
     end
     fence_wait = 0;
+    lookup_history = 0;
+  endfunction
+
+  // A lookup needs a slice unless the port answers it itself (modes table)
+  function bit needs_slice(bit [63:0] va, bit virt);
+    abt_lookup l = new();
+    abt_outcome_t o;
+    l.va = va;
+    l.ctx = model.context_of(core, virt);
+    return !model.xlate.local_answer(l, o);
+  endfunction
+
+  // The block may hold s_core_req_ready low only in the cases that the interface
+  // specification lists. A fence answered in this cycle still counts as
+  // outstanding. Slot and tag waits of a slice lookup are not visible here, so
+  // such a lookup is never flagged.
+  function void check_ready(longint now);
+    bit fence_open = 0;
+    bit answer_due = 0;
+    bit [1:0] op = vif.req_op[core];
+    string what;
+    if (!vif.req_valid[core] || vif.req_ready[core]) return;
+
+    foreach (by_id[i]) begin
+      if (by_id[i] == null) continue;
+      if (by_id[i].req.op == `ABT_OP_FENCE) fence_open = 1;
+      else if (now > by_id[i].t_acc + 3) answer_due = 1;
+    end
+    if (fence_open || op == `ABT_OP_FENCE) return;
+
+    if (op == `ABT_OP_LOOKUP) begin
+      if (answer_due && lookup_history == 2'b11) return;
+      if (needs_slice(vif.req_addr[core], vif.req_virt[core])) return;
+      what = "port-answered lookup";
+    end else begin
+      what = op == `ABT_OP_CTXW ? "context write" : "request with op 3";
+    end
+    model.error($sformatf("core %0d: ready low in cycle %0d for a %s", core, now, what));
   endfunction
 
   function void drive(bit in_reset);
@@ -132,6 +173,10 @@ class abt_core_agent;
       if (vif.req_valid[core] && vif.req_ready[core]) model.error($sformatf("core %0d: request accepted in reset", core));
       return;
     end
+    check_ready(now);
+    lookup_history[1] = lookup_history[0];
+    lookup_history[0] = vif.req_valid[core] && vif.req_ready[core] && vif.req_op[core] == `ABT_OP_LOOKUP;
+
     if (vif.rsp_valid[core]) begin
       abt_rsp_t r;
       abt_item it;

@@ -23,5 +23,6 @@ package abt_tb_pkg;
   `include "abt_tests_window.svh"
   `include "abt_tests_gaps.svh"
   `include "abt_tests_start.svh"
+  `include "abt_tests_probe.svh"
   `include "abt_tests.svh"
 endpackage

@@ -1542,6 +1542,7 @@ class abt_tests;
       "link_staggered_resets": abt_tests_gaps::link_staggered_resets(env);
       "hit_at_engine_start": abt_tests_start::hit_at_engine_start(env);
       "random_remote_resets": abt_tests_start::random_remote_resets(env);
+      "probe_behind_fill": abt_tests_probe::probe_behind_fill(env);
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -127,6 +127,7 @@ $(eval $(call tb_test,link_ack_against_sync,default,702))
 $(eval $(call tb_test,link_staggered_resets,default,703))
 $(eval $(call tb_test,hit_at_engine_start,default,801))
 $(eval $(call tb_test,random_remote_resets,default,802))
+$(eval $(call tb_test,probe_behind_fill,default,901))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))

@@ -208,6 +208,20 @@ module tb_slice #(
   int cov_between_dropped;
   int cov_probe_behind;
 
+  // Planned slots between the read and write of a fill, with a probe of the
+  // same page queued behind it (0 is a lookup of the page, 1 a scrub of its set)
+  int pbf_set;
+  bit pbf_hold;
+  int pbf_plan[$];
+  vpn_t pbf_vpn;
+  bit [4:0] pbf_ltag;
+  bit [31:0] pbf_mask;
+  longint pbf_served_at;
+  longint pbf_done_at;
+  int cov_pbf_lookup;
+  int cov_pbf_scrub;
+  int cov_pbf_after;
+
   function automatic void fail(string why);
     if (failures.size() < 20) $display("[%0d] error: %s", cycle, why);
     failures.push_back(why);
@@ -349,6 +363,12 @@ module tb_slice #(
           fail($sformatf("result fields of the lookup at %0d do not match it", l.accepted));
         err = model.check_lookup(l.accepted, l.vpn, l.ltag, res_hit, res_xlate);
         if (err != "") fail(err);
+        if (pbf_done_at >= 0 && l.accepted >= pbf_done_at && l.vpn == pbf_vpn && l.ltag == pbf_ltag) begin
+          cov_pbf_after++;
+          if (res_hit)
+            fail($sformatf("lookup accepted at %0d hit the filled way, which the probe cleared at %0d",
+                           l.accepted, pbf_done_at));
+        end
       end
     end else if (res_valid) begin
       fail("result without a lookup");
@@ -361,6 +381,7 @@ module tb_slice #(
     if (prb_done) begin
       err = model.probe_done(cycle);
       if (err != "") fail(err);
+      if (pbf_set >= 0 && pbf_done_at < 0) pbf_done_at = cycle;
     end
     if (scr_done) begin
       err = model.scrub_done(cycle);
@@ -408,6 +429,8 @@ module tb_slice #(
     bit do_scrub = 1'b0;
     bit do_lookup = 1'b0;
     bit sweep_scrub = 1'b0;
+    bit planned_lookup = 1'b0;
+    bit planned_slot;
     int directed_set = -1;
     bit [31:0] directed_mask = '0;
     int t;
@@ -457,14 +480,31 @@ module tb_slice #(
       end
     end
 
+    // The queue must leave the slot of a fill's read cycle to lookups and scrubs
+    planned_slot = pbf_set >= 0 && !pbf_hold && dut.fill_read && dut.maint_set == 7'(pbf_set);
+    if (planned_slot && mnt_req) fail("maintenance request in the slot between a fill's read and write");
+
     // slot
-    if (mnt_req && (chance(knobs.withhold) || (between_left >= 1 && between_left <= between_hold)))
+    if (mnt_req && (chance(knobs.withhold) || (between_left >= 1 && between_left <= between_hold) || pbf_hold ||
+                    (pbf_set >= 0 && cycle == pbf_served_at + 1 && pbf_plan.size() != 0)))
       cov_withheld++;
     else mnt_grant = mnt_req;
     slot_free = !mnt_grant;
 
     if (slot_free) begin
-      if (between_left >= 0 && between_left == between_delay && between_scrub_at < 0) begin
+      if (planned_slot && pbf_plan.size() != 0) begin
+        pbf_served_at = cycle;
+        if (pbf_plan.pop_front() == 0) begin
+          do_lookup = 1'b1;
+          planned_lookup = 1'b1;
+          cov_pbf_lookup++;
+        end else begin
+          do_scrub = 1'b1;
+          directed_set = pbf_set;
+          directed_mask = pbf_mask;
+          cov_pbf_scrub++;
+        end
+      end else if (between_left >= 0 && between_left == between_delay && between_scrub_at < 0) begin
         do_scrub = 1'b1;
         directed_set = int'(between_set);
         directed_mask = between_mask;
@@ -516,7 +556,11 @@ module tb_slice #(
 
     if (do_lookup) begin
       lookup_rec l;
-      if (lookup_todo.size() != 0) begin
+      if (planned_lookup) begin
+        l = new();
+        l.vpn = pbf_vpn;
+        l.ltag = pbf_ltag;
+      end else if (lookup_todo.size() != 0) begin
         l = lookup_todo.pop_front();
       end else if (recent.size() != 0 && chance(600)) begin
         // revisit a recent fill, anywhere in its page
@@ -1017,6 +1061,73 @@ module tb_slice #(
     end
   endtask
 
+  // A 4 KiB fill and then a probe of the same page queue back to back, and the
+  // slot of the fill's read cycle goes to a lookup of the page or a scrub of
+  // its set. Rounds 2 and 3 of every four refuse the write slot after the
+  // first of them, so the fill reads again and both kinds fall in between. In every other group of
+  // four rounds a fill of another set queues ahead. Lookups of the page take
+  // every free slot, and from the probe's prb_done on they must miss, while an
+  // entry of the page under a tag outside the probe's mask stays.
+  task automatic phase_probe_behind_fill();
+    bit [6:0] set;
+    int gone;
+    int filled;
+    int kept;
+    vpn_t page;
+    bit [31:0] mask;
+    knobs = '{default: 0};
+    for (int r = 0; r < 24; r++) begin
+      while (sweep_on) @(posedge clk);
+      scrub_tags(gone, filled, kept);
+      set_pools(4, 2);
+      set = set_pool[0];
+      if (set_pool[1] == set) set_pool[1] = set + 7'd1;
+      page = {tag_pool[0], set, 3'(SLICE_ID)};
+      push_fill(5'(kept), page, random_xlate(3'd0));
+      push_fill(5'(gone), {tag_pool[1], set, 3'(SLICE_ID)}, random_xlate(3'd0));
+      push_fill(5'(gone), {tag_pool[2], set, 3'(SLICE_ID)}, random_xlate(3'd0));
+      drain();
+      ret_request = gone;
+      run(1);
+
+      // grants wait until the fill and the probe are both queued
+      pbf_set = int'(set);
+      pbf_vpn = page;
+      pbf_ltag = 5'(filled);
+      pbf_mask = 32'h1 << gone;
+      pbf_hold = 1'b1;
+      pbf_served_at = -10;
+      pbf_done_at = -1;
+      case (r % 4)
+        0: pbf_plan = '{0};
+        1: pbf_plan = '{1};
+        2: pbf_plan = '{0, 1};
+        default: pbf_plan = '{1, 0};
+      endcase
+      if ((r / 4) % 2 == 1)
+        push_fill(5'(filled), {tag_pool[3], set_pool[1], 3'(SLICE_ID)}, random_xlate(3'd0));
+      push_fill(5'(filled), page, random_xlate(3'd0));
+      while (fill_todo.size() != 0) @(posedge clk);
+      mask = r % 3 == 2 ? (32'h1 << filled) | (32'h1 << gone) : 32'h1 << filled;
+      push_probe(mask, page - vpn_t'(r % 3), 3'(r % 3 + 2 * ((r / 12) % 2)));
+      while (probe_todo.size() != 0 || probe_shown != null) @(posedge clk);
+      for (int i = 0; i < 24; i++) push_lookup(page, 5'(filled));
+      pbf_hold = 1'b0;
+      drain();
+      if (pbf_plan.size() != 0) fail($sformatf("round %0d: planned slots between the fill's read and write not all taken", r));
+      if (pbf_done_at < 0) fail($sformatf("round %0d: probe never completed", r));
+      pbf_set = -1;
+      pbf_done_at = -1;
+      pbf_plan.delete();
+
+      for (int i = 0; i < 2; i++) begin
+        push_lookup(page, 5'(kept));
+        push_lookup(page, 5'(filled));
+      end
+      drain();
+    end
+  endtask
+
   // Long random mix of everything
   task automatic phase_random(int cycles, int tags, int sets, int fills);
     int checked = model.n_checked;
@@ -1091,6 +1202,10 @@ module tb_slice #(
     between_scrub_at = -1;
     behind_set = -1;
     behind_mask = '0;
+    pbf_set = -1;
+    pbf_hold = 1'b0;
+    pbf_served_at = -10;
+    pbf_done_at = -1;
     last_sweep_grant = -2;
     knobs = '{default: 0};
     probe_shown = null;
@@ -1124,6 +1239,7 @@ module tb_slice #(
     phase_scrub_sweep();
     phase_scrub_between();
     phase_probe_behind_scrub();
+    phase_probe_behind_fill();
     phase_random(30000, 6, 6, 200);
     phase_random(30000, 24, 3, 200);
     phase_random(30000, 2, 32, 30);
@@ -1146,6 +1262,8 @@ module tb_slice #(
         "consecutive sweep scrubs %0d, scrub before fill write %0d/%0d (same cycle/earlier), dropped %0d, probe behind scrub %0d",
         cov_scrub_consecutive, cov_between_same, cov_between_before, cov_between_dropped,
         cov_probe_behind);
+    $display("between a fill and its probe: %0d lookup slots, %0d scrub slots, %0d lookups after prb_done",
+             cov_pbf_lookup, cov_pbf_scrub, cov_pbf_after);
 
     if (cov_back_to_back < 400) fail("too few back-to-back lookups to different sets");
     if (cov_fill_set_read == 0) fail("no lookup read a set with a fill in flight");
@@ -1165,6 +1283,8 @@ module tb_slice #(
     if (cov_between_same == 0 || cov_between_before == 0 || cov_between_dropped == 0)
       fail("scrub slots between a fill's compare and its write not all seen");
     if (cov_probe_behind == 0) fail("no probe read a set in the clear cycle of its scrub");
+    if (cov_pbf_lookup < 12 || cov_pbf_scrub < 12 || cov_pbf_after == 0)
+      fail("lookups and scrubs between a fill and a probe behind it not all seen");
     finish();
   end
 
