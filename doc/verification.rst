@@ -1183,6 +1183,51 @@ row, and the testbench's cycle watchdog ends a hung run with ``TEST FAIL``.
 A build error, a time-out or a run without a verdict is never a kill and
 fails the step.
 
+Planted faults
+~~~~~~~~~~~~~~
+
+These planted faults are deliberate test bugs. Each was applied by hand to a
+copy of the tree, never to the product, to show that a new check fires, and
+each copy was built and run with the tests named below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 30 28
+
+   * - Planted fault (deliberate test bug)
+     - Old text
+     - New text
+     - Result
+   * - A probe queued behind a 4 KiB fill asks for a slot in the fill's
+       read cycle
+     - ``abt_slice.v``: ``assign mnt_req = (issue && (!head_probe ||
+       head_own)) || fill_compare;``
+     - ``assign mnt_req = (issue && (!head_probe || head_own)) ||
+       fill_compare || (fill_read && queue_count_reg > 3'd1 &&
+       queue_probe_reg[1]);``
+     - ``test-slice`` fails on both RAM models. In each of the 24 rounds of
+       the probe-behind-fill phase the bench sees the maintenance request
+       in the fill's read cycle and the planned lookup or scrub is left
+       without its slot. The grant does not start the probe early in this
+       copy, so nothing is left stale, and ``tb-probe_behind_fill`` ends
+       as on the product (Known issues), with every lookup accepted after
+       a fence response returning the new page.
+   * - The core port holds a lookup off when one slot in flight is owned
+       and a walk or fence answer waits
+     - ``abt_core_port.v``: ``wire stall = rsp_wait && s1_valid_reg &&
+       s2_valid_reg;``
+     - ``wire stall = rsp_wait && (s1_valid_reg || s2_valid_reg);``
+     - Not caught. ``tb-smoke``, ``tb-response_slot_contention``,
+       ``tb-bare_combinations``, ``tb-hit_latency``, ``tb-random_single``,
+       ``tb-random_nested``, ``tb-ctxw_ordering`` and ``tb-tag_exhaustion``
+       pass. The core request monitor never flags a lookup that needs a
+       slice, and the extra stall did not meet a lookup that the port
+       answers itself in these runs.
+   * - CORE_FAULT
+     - CORE_OLD
+     - CORE_NEW
+     - CORE_RESULT
+
 Continuous integration
 ----------------------
 
