@@ -237,9 +237,10 @@ module abt_slice #(
   // A superpage fill writes the array in the cycle after its slot, and a
   // probe that owns no page needs no slot.
   reg [PHASE_W-1:0] phase_reg;
-  reg [PHASE_W-1:0] phase_next;
+  reg [PHASE_W-1:0] phase_slot;
+  reg [PHASE_W-1:0] phase_no_slot;
+  wire [PHASE_W-1:0] phase_next;
   wire issue;
-  wire slot;
   wire fill_compare;
   wire probe_compare;
   wire fill_read;
@@ -252,7 +253,6 @@ module abt_slice #(
   assign fill_compare = phase_reg == PHASE_COMPARE && !head_probe;
   assign probe_compare = phase_reg == PHASE_COMPARE && head_probe;
   assign mnt_req = (issue && (!head_probe || head_own)) || fill_compare;
-  assign slot = mnt_req && mnt_grant;
 
   assign fill_read = phase_reg == PHASE_READ && !head_probe;
   assign probe_read = phase_reg == PHASE_READ && head_probe;
@@ -261,27 +261,35 @@ module abt_slice #(
   assign superpage_fill = phase_reg == PHASE_WRITE && head_superpage;
   assign queue_pop = phase_reg == PHASE_WRITE || probe_compare || probe_skip;
 
+  // Next step with and without the slot. The grant arrives late from the
+  // crossbar, so it only picks between the two.
   always @(*) begin
-    phase_next = phase_reg;
+    phase_slot = phase_reg;
+    phase_no_slot = phase_reg;
     case (phase_reg)
       PHASE_ISSUE: begin
-        if (slot) begin
-          phase_next = !head_probe && head_superpage ? PHASE_WRITE : PHASE_READ;
+        if (mnt_req) begin
+          phase_slot = !head_probe && head_superpage ? PHASE_WRITE : PHASE_READ;
         end
       end
       PHASE_READ: begin
-        phase_next = PHASE_COMPARE;
+        phase_slot = PHASE_COMPARE;
+        phase_no_slot = PHASE_COMPARE;
       end
       // A fill whose write slot is refused reads its set again, because the
       // macro outputs move on.
       PHASE_COMPARE: begin
-        phase_next = fill_compare && slot ? PHASE_WRITE : PHASE_ISSUE;
+        phase_slot = fill_compare ? PHASE_WRITE : PHASE_ISSUE;
+        phase_no_slot = PHASE_ISSUE;
       end
       default: begin
-        phase_next = PHASE_ISSUE;
+        phase_slot = PHASE_ISSUE;
+        phase_no_slot = PHASE_ISSUE;
       end
     endcase
   end
+
+  assign phase_next = mnt_grant ? phase_slot : phase_no_slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -292,8 +300,9 @@ module abt_slice #(
   end
 
   // Input registers (cycle 1). Grants and the lookup cross long wires from
-  // the crossbar, so the slice does nothing with them in cycle 0 but
-  // register them. The lookup set is muxed last because it arrives latest.
+  // the crossbar and arrive late in cycle 0. We register the lookup and the
+  // scrub set and mask every cycle, without enables, and pick the SRAM set
+  // after the registers, so no grant selects or enables anything in cycle 0.
   reg s1_lookup_reg;
   reg s1_scrub_reg;
   reg [SET_W-1:0] s1_set_reg;
@@ -314,16 +323,12 @@ module abt_slice #(
   end
 
   always @(posedge clk) begin
-    s1_set_reg <= lk_valid ? lk_vpn[SET_W+SLICE_W-1:SLICE_W] : scr_grant ? scr_set : maint_set;
-    if (lk_valid) begin
-      s1_core_reg <= lk_core;
-      s1_id_reg   <= lk_id;
-      s1_vpn_reg  <= lk_vpn;
-      s1_ltag_reg <= lk_ltag;
-    end
-    if (scr_grant) begin
-      s1_mask_reg <= scr_mask;
-    end
+    s1_core_reg <= lk_core;
+    s1_id_reg   <= lk_id;
+    s1_vpn_reg  <= lk_vpn;
+    s1_ltag_reg <= lk_ltag;
+    s1_set_reg  <= scr_set;
+    s1_mask_reg <= scr_mask;
   end
 
   // SRAM access (cycle 1)
@@ -336,8 +341,11 @@ module abt_slice #(
   wire [WAY_W-1:0] look_victim;
   reg [WAY_W-1:0] fill_way_reg;
 
+  // A maintenance step takes its set from the queue head, which stays put
+  // from its slot to its last step.
   assign ram_read = s1_lookup_reg || s1_scrub_reg || fill_read || probe_read;
-  assign ram_set = s1_set_reg;
+  assign ram_set = s1_lookup_reg ? s1_vpn_reg[SET_W+SLICE_W-1:SLICE_W] :
+      s1_scrub_reg ? s1_set_reg : maint_set;
   assign ram_wdata = {
     head_xlate[`ABT_XL_GPPN_R],
     head_xlate[`ABT_XL_GPERM_R],
@@ -391,6 +399,8 @@ module abt_slice #(
   reg s2_sp_hit_reg;
   reg [NSP-1:0] s2_sp_match_reg;
   reg [XL_W-1:0] s2_sp_xlate_reg;
+  reg [TAG_W-1:0] s2_cmp_tag_reg;
+  reg [LTAG_W-1:0] s2_cmp_ltag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -403,7 +413,9 @@ module abt_slice #(
   end
 
   always @(posedge clk) begin
-    s2_set_reg <= s1_set_reg;
+    s2_set_reg <= ram_set;
+    s2_cmp_tag_reg <= s1_lookup_reg ? s1_vpn_reg[VPN_W-1:VPN_W-TAG_W] : maint_tag;
+    s2_cmp_ltag_reg <= s1_lookup_reg ? s1_ltag_reg : head_ltag;
     if (s1_lookup_reg) begin
       s2_core_reg     <= s1_core_reg;
       s2_id_reg       <= s1_id_reg;
@@ -418,8 +430,10 @@ module abt_slice #(
     end
   end
 
-  // Way compare (cycle 2). A maintenance compare takes its key from the
-  // queue head, which stays put until the operation pops.
+  // Way compare (cycle 2). The key is registered in cycle 1, from the lookup
+  // or from the queue head, so the head's wide fanout stays off the result.
+  // The head stays put until its operation pops, and a maintenance read
+  // never shares cycle 1 with a lookup.
   wire [ TAG_W-1:0] cmp_tag;
   wire [LTAG_W-1:0] cmp_ltag;
   wire [ NLTAG-1:0] cmp_mask;
@@ -428,8 +442,8 @@ module abt_slice #(
   wire [  NWAY-1:0] in_mask;
   wire [  NWAY-1:0] key_match;
 
-  assign cmp_tag  = s2_valid_reg ? s2_vpn_reg[VPN_W-1:VPN_W-TAG_W] : maint_tag;
-  assign cmp_ltag = s2_valid_reg ? s2_ltag_reg : head_ltag;
+  assign cmp_tag  = s2_cmp_tag_reg;
+  assign cmp_ltag = s2_cmp_ltag_reg;
   assign cmp_mask = s2_scrub_reg ? s2_mask_reg : head_mask;
 
   genvar way;
@@ -541,7 +555,7 @@ module abt_slice #(
       .ram_read(ram_read),
       .ram_write(fill_write),
       .ram_set(ram_set),
-      .ram_write_set(s1_set_reg),
+      .ram_write_set(ram_set),
       .ram_write_way(fill_way_reg),
       .ram_write_keep(ram_write_keep),
       .ram_wdata(ram_wdata),

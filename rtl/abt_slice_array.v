@@ -3,8 +3,9 @@
 // Way storage of one slice. Each way is two 128x64 macros holding the
 // 128-bit entry, while the valid bits and the tree-PLRU bits stay in flops so
 // that a probe, a scrub or a flush clears entries without an SRAM write.
-// Valid and replacement state of the set read in the previous cycle are shown
-// next to the macro outputs.
+// The valid bits of the set being read are registered with the macro read,
+// including any clear or write of that cycle, and shown next to the macro
+// outputs with the replacement state of the same set.
 module abt_slice_array (
     input wire clk,
     input wire rst_n,
@@ -97,6 +98,7 @@ module abt_slice_array (
   // become barrel shifters over all 1,024 bits in synthesis.
   reg [NSET*NWAY-1:0] valid_reg;
   reg [NSET*PLRU_W-1:0] plru_reg;
+  wire [NSET*NWAY-1:0] valid_next;
   wire [NWAY-1:0] keep_ways;
   genvar set;
 
@@ -122,13 +124,14 @@ module abt_slice_array (
       // read the way before the fill replaced it.
       assign row_cleared = clear_hit ? row & ~clear_ways : row;
 
+      assign valid_next[set*NWAY+:NWAY] = write_hit ? (row_cleared & ~write_way_hot) | keep_ways :
+          row_cleared;
+
       always @(posedge clk) begin
         if (!rst_n || flush_all) begin
           valid_reg[set*NWAY+:NWAY] <= {NWAY{1'b0}};
-        end else if (write_hit) begin
-          valid_reg[set*NWAY+:NWAY] <= (row_cleared & ~write_way_hot) | keep_ways;
         end else begin
-          valid_reg[set*NWAY+:NWAY] <= row_cleared;
+          valid_reg[set*NWAY+:NWAY] <= valid_next[set*NWAY+:NWAY];
         end
       end
 
@@ -147,7 +150,20 @@ module abt_slice_array (
     end
   endgenerate
 
-  assign look_valid  = valid_reg[look_set*NWAY+:NWAY];
+  // Valid bits of the read set. The row is taken after this cycle's clear
+  // and write, so the compare sees the same bits as a read of valid_reg in
+  // the next cycle, and the 128-way select stays out of the compare cycle.
+  reg [NWAY-1:0] look_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_all) begin
+      look_valid_reg <= {NWAY{1'b0}};
+    end else begin
+      look_valid_reg <= valid_next[ram_set*NWAY+:NWAY];
+    end
+  end
+
+  assign look_valid  = look_valid_reg;
   assign look_victim = plru_victim(plru_reg[look_set*PLRU_W+:PLRU_W]);
 
 endmodule

@@ -35,10 +35,14 @@ module abt_slice_sva (
     input wire [`ABT_LTAG_W-1:0] head_ltag,
     input wire [`ABT_XL_W-1:0] head_xlate,
     input wire s1_lookup_reg,
+    input wire s1_scrub_reg,
     input wire [`ABT_LTAG_W-1:0] s1_ltag_reg,
     input wire s2_valid_reg,
     input wire s2_scrub_reg,
     input wire [`ABT_LTAG_W-1:0] s2_ltag_reg,
+    input wire [`ABT_VPN_W-1:0] s2_vpn_reg,
+    input wire [`ABT_TAG_W-1:0] s2_cmp_tag_reg,
+    input wire [`ABT_LTAG_W-1:0] s2_cmp_ltag_reg,
     input wire [`ABT_SET_W-1:0] s2_set_reg,
     input wire fill_compare,
     input wire probe_compare,
@@ -46,6 +50,8 @@ module abt_slice_sva (
     input wire superpage_fill,
     input wire ram_write_keep,
     input wire [`ABT_SET_W-1:0] ram_set,
+    input wire [`ABT_SET_W-1:0] maint_set,
+    input wire [`ABT_TAG_W-1:0] maint_tag,
     input wire [`ABT_WAY_W-1:0] fill_way_reg,
     input wire [`ABT_NWAY-1:0] look_valid,
     input wire [`ABT_NWAY*`ABT_ENT_W-1:0] ram_rdata,
@@ -158,6 +164,27 @@ module abt_slice_sva (
       end
     end
   endfunction
+
+  // The compare key registered in cycle 1 is that of the operation compared
+  a_compare_key_lookup :
+  assert property (s2_valid_reg |-> s2_cmp_tag_reg == s2_vpn_reg[`ABT_VPN_W-1:`ABT_VPN_W-`ABT_TAG_W] &&
+                   s2_cmp_ltag_reg == s2_ltag_reg)
+  else $error("slice: lookup compared with another key");
+
+  a_compare_key_queue :
+  assert property (fill_compare || probe_compare |-> s2_cmp_tag_reg == maint_tag &&
+                   s2_cmp_ltag_reg == head_ltag)
+  else $error("slice: queue head compared with another key");
+
+  // The valid bits registered with the read are those of the set in cycle 2
+  a_look_valid_row :
+  assert property (look_valid == array_valid[int'(s2_set_reg)*NWAY+:NWAY])
+  else $error("slice: compare valid bits differ from set %0d", s2_set_reg);
+
+  // A write owns the macro address, which comes from the queue head
+  a_write_set :
+  assert property (fill_write |-> !s1_lookup_reg && !s1_scrub_reg && ram_set == maint_set)
+  else $error("slice: write cycle shares the macro address");
 
   a_no_duplicate :
   assert property ((s2_valid_reg || s2_scrub_reg || fill_compare || probe_compare) |->
