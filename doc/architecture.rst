@@ -171,10 +171,12 @@ that miss in that slice.
      - Work
    * - 0
      - Core port raises ``lk_valid``, crossbar grants, request handshake. The
-       slice registers the granted lookup and its slot grants at its input.
+       slice registers the lookup, the scrub set and mask and its slot
+       grants at its input.
    * - 1
-     - The input registers drive the SRAM address of all sixteen macros.
-       Superpage compare, registered.
+     - The SRAM set of all sixteen macros is picked from the input
+       registers or the queue head. Superpage compare, compare key and the
+       valid bits of the set, registered.
    * - 2
      - SRAM data out, tag, local tag and valid compare on eight ways, merge
        with the superpage result, 8:1 select of the hit way. The result
@@ -185,14 +187,21 @@ that miss in that slice.
 
 The slice does nothing with a grant in cycle 0 but register it, because the
 nets from the core ports through the crossbar to a slice run hundreds of
-micrometres and need the rest of the cycle. The register stage is fixed, so
-the latency stays three cycles. There is no queue between the accept and
+micrometres and need the rest of the cycle. The lookup and scrub grants
+each load one flop, and the maintenance grant only picks the queue head's
+next step. The lookup and the scrub set and mask are registered in every
+cycle, granted or not, and the SRAM set is picked after the registers, so
+no grant fans out over the input registers. The register stage is fixed, so the latency stays
+three cycles. There is no queue between the accept and
 the SRAM address. The 8:1 select must finish in cycle 2, because a
 single-port macro shows the next operation's set from cycle 3 on (two
 lookups to one slice in back-to-back cycles read different sets). The valid
-and PLRU bits of the set are read in cycle 2 as well, next to the macro
-outputs, so every clear and write that lands up to the end of cycle 1 is
-seen without a bypass. A lookup is accepted only when it can run to the end
+bits of the set are picked in cycle 1, after that cycle's clear or write,
+and registered next to the macro outputs, while the PLRU bits are read in
+cycle 2. The compare therefore sees every clear and write that lands up to
+the end of cycle 1 without a bypass, and neither the 128-way valid select
+nor the queue head, whose key is registered in cycle 1 as well, is on the
+result path. A lookup is accepted only when it can run to the end
 without a stall, so nothing after cycle 0 waits.
 
 Maintenance steps follow the same rule: each runs in the cycle after its
@@ -589,7 +598,7 @@ add. The paths we watch are these:
   the slice input registers share the cycle, and ``s_core_req_ready`` is
   combinational from the request inputs. The grant is a one-hot round-robin
   per slice.
-- Cycle 1 of a lookup. The macro address comes from flops, and the
+- Cycle 1 of a lookup. The macro address is picked from flops, and the
   superpage compare of 32 entries has the cycle to itself.
 - Cycle 2 of a lookup. Macro clock-to-output, eight 28-bit tag compares, the
   8:1 select and the wire to the core port's response register share the

@@ -154,12 +154,20 @@ split_cycle abt_scrubber {sweep_done} abt_ltag_map {sweep_done} 1150 90
 # Slice results leave the slice from the cycle-2 compare and pass the
 # result merge in abt_top (a core match and an OR over the eight slices,
 # about 450 ps before placement, 490 um from the far slice and 110 um from
-# the core ports) to the core ports' response registers.
+# the core ports) to the core ports' response registers. The split moved
+# from 1,150 ps to 1,000 ps when the slice registered its compare key and
+# the valid bits of the read set in cycle 1, which brought the compare to
+# 745 ps before placement. The core port keeps the 400 ps it was laid out
+# with, and the slice and the merge share the rest in proportion to their
+# delays, a third over each.
+set result_split 1000
+set result_merge 600
 if {$design == "abt_slice"} {
-  budget {res_*} out [expr {$clk_period - $clk_uncertainty - 1150}] 30
+  budget {res_*} out [expr {$clk_period - $clk_uncertainty - $result_split}] 30
 }
 if {$design == "abt_core_port"} {
-  budget {res_valid res_hit res_xlate*} in [expr {1150 + 450 + round(600 * $wire_delay / 100.0)}] 50
+  budget {res_valid res_hit res_xlate*} in [expr {$result_split + $result_merge +
+    round(600 * $wire_delay / 100.0)}] 50
 }
 
 # Misses are registered in abt_top, and only make synth times the slice
