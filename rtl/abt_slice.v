@@ -144,19 +144,28 @@ module abt_slice #(
   wire [COUNT_W-1:0] count_kept;
   wire [COUNT_W-1:0] probe_place;
 
-  assign fill_ready  = rst_n && queue_count_reg <= FILL_LIMIT;
+  wire [COUNT_W-1:0] count_next;
+  reg fill_room_reg;
+
+  assign fill_ready  = rst_n && fill_room_reg;
   assign prb_ready   = rst_n && queue_count_reg <= PROBE_LIMIT;
   assign fill_push   = fill_valid && fill_ready;
   assign probe_push  = prb_valid && prb_ready;
 
   assign count_kept  = queue_count_reg - {{(COUNT_W - 1) {1'b0}}, queue_pop};
   assign probe_place = count_kept + {{(COUNT_W - 1) {1'b0}}, fill_push};
+  assign count_next  = probe_place + {{(COUNT_W - 1) {1'b0}}, probe_push};
 
+  // The fill room is registered from the next count, because fill_ready
+  // must reach the walker early in the cycle. It is set in reset, so a fill
+  // can be taken in the first cycle after.
   always @(posedge clk) begin
     if (!rst_n) begin
       queue_count_reg <= {COUNT_W{1'b0}};
+      fill_room_reg   <= 1'b1;
     end else begin
-      queue_count_reg <= probe_place + {{(COUNT_W - 1) {1'b0}}, probe_push};
+      queue_count_reg <= count_next;
+      fill_room_reg   <= count_next <= FILL_LIMIT;
     end
   end
 
@@ -237,9 +246,9 @@ module abt_slice #(
   // A superpage fill writes the array in the cycle after its slot, and a
   // probe that owns no page needs no slot.
   reg [PHASE_W-1:0] phase_reg;
-  reg [PHASE_W-1:0] phase_slot;
-  reg [PHASE_W-1:0] phase_no_slot;
-  wire [PHASE_W-1:0] phase_next;
+  reg [PHASE_W-1:0] phase_next;
+  reg refused_reg;
+  wire [PHASE_W-1:0] phase;
   wire issue;
   wire fill_compare;
   wire probe_compare;
@@ -249,53 +258,52 @@ module abt_slice #(
   wire fill_write;
   wire superpage_fill;
 
-  assign issue = phase_reg == PHASE_ISSUE && head_valid;
-  assign fill_compare = phase_reg == PHASE_COMPARE && !head_probe;
-  assign probe_compare = phase_reg == PHASE_COMPARE && head_probe;
+  // The maintenance grant arrives late from the crossbar, so phase_reg steps
+  // as if every request were granted, and a refusal, registered on its own,
+  // sends the head back to issue. A refused read slot is asked for again,
+  // and a fill whose write slot is refused reads its set again, because the
+  // macro outputs move on.
+  assign phase = refused_reg ? PHASE_ISSUE : phase_reg;
+
+  assign issue = phase == PHASE_ISSUE && head_valid;
+  assign fill_compare = phase == PHASE_COMPARE && !head_probe;
+  assign probe_compare = phase == PHASE_COMPARE && head_probe;
   assign mnt_req = (issue && (!head_probe || head_own)) || fill_compare;
 
-  assign fill_read = phase_reg == PHASE_READ && !head_probe;
-  assign probe_read = phase_reg == PHASE_READ && head_probe;
+  assign fill_read = phase == PHASE_READ && !head_probe;
+  assign probe_read = phase == PHASE_READ && head_probe;
   assign probe_skip = issue && head_probe && !head_own;
-  assign fill_write = phase_reg == PHASE_WRITE && !head_superpage;
-  assign superpage_fill = phase_reg == PHASE_WRITE && head_superpage;
-  assign queue_pop = phase_reg == PHASE_WRITE || probe_compare || probe_skip;
+  assign fill_write = phase == PHASE_WRITE && !head_superpage;
+  assign superpage_fill = phase == PHASE_WRITE && head_superpage;
+  assign queue_pop = phase == PHASE_WRITE || probe_compare || probe_skip;
 
-  // Next step with and without the slot. The grant arrives late from the
-  // crossbar, so it only picks between the two.
   always @(*) begin
-    phase_slot = phase_reg;
-    phase_no_slot = phase_reg;
-    case (phase_reg)
+    phase_next = phase;
+    case (phase)
       PHASE_ISSUE: begin
         if (mnt_req) begin
-          phase_slot = !head_probe && head_superpage ? PHASE_WRITE : PHASE_READ;
+          phase_next = !head_probe && head_superpage ? PHASE_WRITE : PHASE_READ;
         end
       end
       PHASE_READ: begin
-        phase_slot = PHASE_COMPARE;
-        phase_no_slot = PHASE_COMPARE;
+        phase_next = PHASE_COMPARE;
       end
-      // A fill whose write slot is refused reads its set again, because the
-      // macro outputs move on.
       PHASE_COMPARE: begin
-        phase_slot = fill_compare ? PHASE_WRITE : PHASE_ISSUE;
-        phase_no_slot = PHASE_ISSUE;
+        phase_next = fill_compare ? PHASE_WRITE : PHASE_ISSUE;
       end
       default: begin
-        phase_slot = PHASE_ISSUE;
-        phase_no_slot = PHASE_ISSUE;
+        phase_next = PHASE_ISSUE;
       end
     endcase
   end
 
-  assign phase_next = mnt_grant ? phase_slot : phase_no_slot;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase_reg <= PHASE_ISSUE;
+      phase_reg   <= PHASE_ISSUE;
+      refused_reg <= 1'b0;
     end else begin
-      phase_reg <= phase_next;
+      phase_reg   <= phase_next;
+      refused_reg <= mnt_req && !mnt_grant;
     end
   end
 

@@ -28,6 +28,7 @@ module abt_slice_sva (
 
     // internals
     input wire [2:0] queue_count_reg,
+    input wire fill_room_reg,
     input wire fill_push,
     input wire probe_push,
     input wire queue_pop,
@@ -106,6 +107,10 @@ module abt_slice_sva (
   a_queue_bound :
   assert property (queue_count_reg <= QUEUE_DEPTH)
   else $error("slice: queue overflow");
+
+  a_fill_room :
+  assert property (fill_room_reg == (queue_count_reg <= 3'd2))
+  else $error("slice: fill room differs from the queue count");
 
   a_queue_pop :
   assert property (queue_pop |-> queue_count_reg != 3'd0)
