@@ -187,9 +187,9 @@ that miss in that slice.
 
 The slice does nothing with a grant in cycle 0 but register it, because the
 nets from the core ports through the crossbar to a slice run hundreds of
-micrometres and need the rest of the cycle. The lookup and scrub grants
-each load one flop, and the maintenance grant only picks the queue head's
-next step. The lookup and the scrub set and mask are registered in every
+micrometres and need the rest of the cycle. Each grant loads one flop. The
+queue head steps as if its request were granted, and a refusal, registered
+on its own, sends it back to its issue step in the next cycle. The lookup and the scrub set and mask are registered in every
 cycle, granted or not, and the SRAM set is picked after the registers, so
 no grant fans out over the input registers. The register stage is fixed, so the latency stays
 three cycles. There is no queue between the accept and

@@ -553,9 +553,9 @@ at the start of a command. Times are in picoseconds after the clock.
    * - crossbar select, slice input registers
      - crossbar to 1,730, wire 570, slice 150
    * - slice compare, result merge, core port response register
-     - slice to 1,000, wire 368, merge 600, wire 83, core port 400
+     - slice to 1,030, wire 368, merge 570, wire 83, core port 400
    * - slice compare, miss registers in ``abt_top``, miss table
-     - slice to 1,000, wire up to 443, register, then from the clock
+     - slice to 1,030, wire up to 443, register, then from the clock
        100, wire up to 443, miss table 1,907
    * - engine restart mark, miss table withdraw, core port walk response
        acknowledge, miss table response registers
@@ -586,17 +586,19 @@ crossbar, slice SRAM address) is gone.
 
 The miss registers in ``abt_top`` feed both the miss table and the slices'
 hold masks, so they may sit at either end of the 590 um between them. The
-slice therefore delivers its results by 1,000 ps for the core ports, and
+slice therefore delivers its results by 1,030 ps for the core ports, and
 the miss table takes them as flop outputs after the whole wire. Only
 ``make synth`` times the slice side of those registers.
 
 The slice's result split sat at 1,150 ps while the compare key came from the
 queue head and the valid bits were read in cycle 2. With both registered in
-cycle 1 the slice delivers ``res_xlate`` at 745 ps before placement, its
-macro output through the tag compare and the hit select. The core port keeps
-the 400 ps it was laid out with (278 ps before placement), so the split moved
-to 1,000 ps and the merge's 450 ps estimate became 600 ps, a third over the
-delay for both the slice and the merge.
+cycle 1 the slice delivers ``res_xlate`` at 820 ps before placement, from a
+macro output through the tag compare and the hit select. Three syntheses of
+the same compare logic, with changes elsewhere in the slice, gave 745 to
+820 ps. The core port keeps the 400 ps it was laid out with (278 ps before
+placement), so the split moved to 1,030 ps and the merge's 450 ps estimate
+became 570 ps, about a quarter over the delay for both the slice and the
+merge.
 
 The walk response handshake is a loop within one cycle. A restart mark from
 the engine can withdraw the miss table's ``wr_valid``, the core port turns
@@ -967,16 +969,16 @@ neither their RTL nor their constraints.
      - ``lk_grant``
      - +30.7
    * - ``make sta-abt_slice`` (8 superpage entries)
-     - +22.3
-     - ``fill_ready``
+     - +89.8
+     - maintenance grant to ``refused_reg``
      - -0.7
 
 The slice's hold figure is a flop-to-macro write data path with the ideal
 clock, which the flow repairs after clock tree synthesis. Two paths of the
 slice did not fit on the tree before, and both were fixed in the RTL. The
-table gives them before the fix, with the result split at 1,150 ps, and now
-(``make sta-abt_slice`` on each tree), together with the slice's thinnest
-paths now.
+table gives them before the fix, with the result split at 1,150 ps, and now,
+with the split at 1,030 ps (``make sta-abt_slice`` on each tree), together
+with the other slice paths that the change touched.
 
 .. list-table::
    :header-rows: 1
@@ -996,27 +998,26 @@ paths now.
        its registers with +133.6.
    * - fill queue entry through the cycle-2 compare to ``res_xlate``
      - -14.8
-     - +254.8
+     - +210.0
      - The compare key and the valid bits of the read set are registered
        in cycle 1. ``res_xlate`` now starts at a macro output and leaves at
-       745 ps, against the split at 1,000 ps (Budgets).
-   * - maintenance grant to ``phase_reg``
+       820 ps (Budgets).
+   * - maintenance grant to the queue head's step register
      - +31.4
-     - +23.1
-     - The queue head's next step. The RTL picks it with the grant last,
-       but synthesis puts the grant four gates from the flop. With a third
-       for placement on its 118 ps of logic the path is about 16 ps short.
+     - +89.8
+     - The grant passed the step logic into ``phase_reg``. It now only
+       loads ``refused_reg``, and ``phase_reg`` steps as if granted.
    * - queue count to ``fill_ready``
      - +94.1
-     - +22.3
-     - Unchanged logic, split at 280 ps, mapped differently by synthesis
-       of this tree.
+     - +149.8
+     - Registered from the next count (``fill_room_reg``), because the
+       same logic gave +22.3 in another synthesis of this change.
 
-With the slice at 745 ps, the path from the slice compare through the
-result merge to the core port's response register takes 1,924 ps before
-placement with its wire allowances, which leaves 526 ps, a third over the
-units' delay. The slice grew by 1,145 cells (3.8%) to 31,170, and by 41
-flops.
+With the slice at 820 ps, the path from the slice compare through the
+result merge to the core port's response register takes 1,999 ps before
+placement with its wire allowances. That leaves 451 ps for placement, 29%
+of the units' 1,548 ps, a little short of a third. The slice grew by 653
+cells (2.2%) to 30,678, and by 44 flops.
 
 The slice's first detailed routing pass was stopped by the machine running
 out of memory at 8.1 GB, about a fifth of the way through, while other jobs

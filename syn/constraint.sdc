@@ -155,13 +155,13 @@ split_cycle abt_scrubber {sweep_done} abt_ltag_map {sweep_done} 1150 90
 # result merge in abt_top (a core match and an OR over the eight slices,
 # about 450 ps before placement, 490 um from the far slice and 110 um from
 # the core ports) to the core ports' response registers. The split moved
-# from 1,150 ps to 1,000 ps when the slice registered its compare key and
+# from 1,150 ps to 1,030 ps when the slice registered its compare key and
 # the valid bits of the read set in cycle 1, which brought the compare to
-# 745 ps before placement. The core port keeps the 400 ps it was laid out
+# 820 ps before placement. The core port keeps the 400 ps it was laid out
 # with, and the slice and the merge share the rest in proportion to their
-# delays, a third over each.
-set result_split 1000
-set result_merge 600
+# delays, about a quarter over each.
+set result_split 1030
+set result_merge 570
 if {$design == "abt_slice"} {
   budget {res_*} out [expr {$clk_period - $clk_uncertainty - $result_split}] 30
 }
