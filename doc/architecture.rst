@@ -110,8 +110,9 @@ Main internal interfaces
    * - ``lk_*``
      - core port, crossbar
      - Lookup in cycle 0, {VPN, local tag, ID}. ``lk_grant`` is the slice
-       slot and is the request handshake. The slice registers the granted
-       lookup.
+       slot and is the request handshake. The slice registers the lookup
+       payload in every cycle and the grant in a flop of its own, which
+       qualifies it.
    * - ``res_*``
      - slice, core port and miss table
      - Result in cycle 2. ``res_hit`` and ``res_xlate`` come straight from
@@ -413,8 +414,8 @@ The scrubber is idle until the map reports RETIRED tags that need a sweep. A
 sweep snapshots them as its mask and walks sets 0 to 127 in every slice. Each
 slice has its own set counter, which steps on every scrub grant, so back-to-
 back scrub slots read consecutive sets and no set is read twice. The slice
-registers the counter with the grant, reads the set in the next cycle, and in
-the cycle after that clears the valid bit of every way whose tag is in the
+registers the counter's set in every cycle and the grant in a flop of its
+own, reads the set in the next cycle, and in the cycle after that clears the valid bit of every way whose tag is in the
 mask and raises ``scr_done``. The clear lands at the end of that cycle, before
 the map can free a tag on the strength of the pulse. The sweep ends when every
 slice has been granted all 128 sets and the last ``scr_done`` is back, and the

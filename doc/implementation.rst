@@ -553,7 +553,7 @@ at the start of a command. Times are in picoseconds after the clock.
    * - crossbar select, slice input registers
      - crossbar to 1,730, wire 570, slice 150
    * - slice compare, result merge, core port response register
-     - slice to 1,030, wire 368, merge 570, wire 83, core port 400
+     - slice to 1,030, wire 368, merge 569, wire 83, core port 400
    * - slice compare, miss registers in ``abt_top``, miss table
      - slice to 1,030, wire up to 443, register, then from the clock
        100, wire up to 443, miss table 1,907
@@ -597,7 +597,7 @@ macro output through the tag compare and the hit select. Three syntheses of
 the same compare logic, with changes elsewhere in the slice, gave 745 to
 820 ps. The core port keeps the 400 ps it was laid out with (278 ps before
 placement), so the split moved to 1,030 ps and the merge's 450 ps estimate
-became 570 ps, about a quarter over the delay for both the slice and the
+became 569 ps, about a quarter over the delay for both the slice and the
 merge.
 
 The walk response handshake is a loop within one cycle. A restart mark from

@@ -117,7 +117,7 @@ None of the items below is a known data corruption or hang of the block.
 | --- | --- | --- |
 | open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, `abt_core_port` (+4.5 ps setup at the slow corner), `abt_xbar` (+18.2 ps) and `abt_scrubber` (+99.1 ps) have passed, the scrubber on the tree before the lookup pipeline merge, which did not change its RTL or constraints. `abt_shootdown` is in detailed routing with this tree and has no figures yet, and after global routing it missed its restart-mask split (340 ps) by 20.1 ps with estimated parasitics. `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs`, `abt_ltag_map`, `abt_cmd_regs`, `abt_pte_port` and `abt_xlink` have not been laid out with this tree and these constraints. `abt_cmd_regs` was laid out from an earlier tree, and its detailed routing stopped twice without a result, once when the machine ran out of memory with the router at 7.7 GB. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. Before placement, no path of the core port, the reduced miss table, the engine, the crossbar or the slice fails on this tree. Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
-| open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 570 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
+| open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the 735,855-cell netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and it was stopped after 38 minutes at 7.0 GB. `make gate-test` now verilates and compiles each unit module as a library of its own, but it has not been run, because `make synth` of this RTL had not finished. `make gate-units` passed `tb-smoke` with nine unit netlists in place of their RTL. The slices, the miss table, the walker and the G-stage walk cache have no gate-level test run yet, because the slices differ in `SLICE_ID` and need the whole netlist, and the flow runs of the others were stopped before they finished, for lack of time. |
 | open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` of the tree with it (d065142) was started and had not finished after 2 hours 45 minutes on a fully loaded machine, about 80 minutes of it in ABC on the miss table module alone. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
 | open item | CI time | A whole `bash .ci/run` on commit 8af941d took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), and the default coverage model's compile took 910 s of CPU when measured pinned to two CPUs, so much of the growth in the build figures is the load of the machine they were taken on. The newest test, `tb-random_remote_resets`, adds 282 s of CPU. The C++ files of the testbench classes are now joined into groups (`--output-groups 24`), which cut the default model's compile to 755 s of CPU (verification plan, Continuous integration). On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` of commit bba1acd passed in 55 minutes, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done. A whole two-CPU run of this tree has not been made. |
