@@ -151,6 +151,14 @@ split_cycle abt_scrubber {scr_set* scr_mask*} abt_slice {scr_set* scr_mask*} 300
 split_cycle abt_slice {scr_done} abt_scrubber {scr_done*} 200 730
 split_cycle abt_scrubber {sweep_done} abt_ltag_map {sweep_done} 1150 90
 
+# A sweep starts from the map's sweep_need, which passes the engine's
+# flush_swept and the scrubber's sweep_mask through the map in the same
+# cycle. Both come from flops behind the reset gate, so they are due early,
+# and the map delivers sweep_need in time for the scrubber's start.
+split_cycle abt_shootdown {flush_swept} abt_ltag_map {flush_swept} 800 30
+split_cycle abt_scrubber {sweep_mask*} abt_ltag_map {sweep_mask*} 800 90
+split_cycle abt_ltag_map {sweep_need*} abt_scrubber {sweep_need*} 1100 90
+
 # Slice results leave the slice from the cycle-2 compare and pass the
 # result merge in abt_top (a core match and an OR over the eight slices,
 # about 450 ps before placement, 490 um from the far slice and 110 um from
