@@ -1189,10 +1189,13 @@ A step stops at its own limit or at the end of the run's budget of
 ``.ci/run``, before the installs, so a hang in any step fails that step and
 the run still ends inside the 120 minutes that CI allows. A step that finds
 no time left fails without starting. Whatever is left of a stopped step's
-session is killed. Each limit leaves its step about half again its expected
-time on two CPUs, and the limits need not add up to the budget. From the
-figures below we expect a healthy run on two CPUs to take about 85 minutes,
-which has not been measured yet.
+session is killed. Each limit is at least half again its step's expected
+time on two CPUs, and the limits need not add up to the budget. We expect a
+healthy run on two CPUs to take about 85 minutes: ``test-cov`` about 47, from
+the two-CPU run below less the build savings that follow, and
+``formal-mutants`` about 33, half of its CPU time in the 8-CPU run. That
+estimate has not been checked by a whole run yet.
+
 Formal and the mutants share a step because the longest proof
 (``xlink.both``, 8 to 21 CPU-minutes) runs on one CPU, and the mutant builds
 use the other meanwhile.
@@ -1303,7 +1306,11 @@ misses the cache only on the splits that hold its line (two files for M03,
 one for M14). At 16 groups it also joins RTL splits in twos and threes, and
 every mutant row would then recompile whole groups. ``tb-smoke`` gives the
 same coverage data, byte for byte, from the models built at 0 and 24
-groups. ``-O0`` was not taken, because the tests' run time would grow far
+groups. Built through ``make`` at 24 groups with a cold ccache, the default
+coverage model took 774 s of CPU with Verilator. From that cache,
+``make mutants-ci`` with ``MUTANT_FILTER`` set to the core port and PTE port
+rows built M14 in 64 s and M31 in 67 s of CPU, with 245 of their 250
+compiles served, and both were killed. ``-O0`` was not taken, because the tests' run time would grow far
 more than the compile time shrinks. The walker bench's own ``-O1`` for every
 C++ file cost 4% of its build (100 s against 96 s), within the noise of
 these runs, and it was left as it is.

@@ -122,7 +122,7 @@ None of the items below is a known data corruption or hang of the block.
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the 735,855-cell netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and it was stopped after 38 minutes at 7.0 GB. `make gate-test` now verilates and compiles each unit module as a library of its own, but it has not been run, because `make synth` of this RTL had not finished. `make gate-units` passed `tb-smoke` with nine unit netlists in place of their RTL. The slices, the miss table, the walker and the G-stage walk cache have no gate-level test run yet, because the slices differ in `SLICE_ID` and need the whole netlist, and the flow runs of the others were stopped before they finished, for lack of time. |
 | open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` of the tree with it (d065142) was started and had not finished after 2 hours 45 minutes on a fully loaded machine, about 80 minutes of it in ABC on the miss table module alone. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
 | open item | CI time | A whole `bash .ci/run` on commit 8af941d took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), and the default coverage model's compile took 910 s of CPU when measured pinned to two CPUs, so much of the growth in the build figures is the load of the machine they were taken on. The newest test, `tb-random_remote_resets`, adds 282 s of CPU. The C++ files of the testbench classes are now joined into groups (`--output-groups 24`), which cut the default model's compile to 755 s of CPU (verification plan, Continuous integration). On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` of commit bba1acd passed in 55 minutes, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done. A whole two-CPU run of this tree has not been made. |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). With the testbench classes compiled in groups, M14 and M31 built in 64 s and 67 s of CPU, with 245 of their 250 compiles served (`make mutants-ci` with `MUTANT_FILTER`, pinned to two CPUs of a loaded machine). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds the planted faults that show at step 17 (a tag never retired) and step 23 (a probe that never clears). A sweep that never clears shows only at step 29, after the tag is freed and handed out again, and that path is left to the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag. In simulation the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch it. The tag-life invariants have no simulation twin yet. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | open item | pipeline model time | The Murphi pipeline model takes 440 to 461 s on two threads on a loaded machine (`make model`), past the five-minute limit, after request IDs became a scalarset and idle fields were cut (Aberlour-TLB formal models, Pipeline model). Further cuts are listed there and have not been made. |
