@@ -1315,12 +1315,44 @@ more than the compile time shrinks. The walker bench's own ``-O1`` for every
 C++ file cost 4% of its build (100 s against 96 s), within the noise of
 these runs, and it was left as it is.
 
-The longest tests, each run alone on the default coverage model under the
-same load, took these CPU times: ``tb-random_remote_resets`` 282 s,
-``tb-random_resets`` 131 s, ``tb-random_nested`` 94 s, ``tb-hit_latency``
-72 s, ``tb-random_single`` 40 s and ``tb-random_single_s2`` 30 s.
-``tb-random_remote_resets`` is the newest and the longest, and it starts
-first, so that it does not run alone at the end of the step.
+The longest tests were run by hand on the default coverage model, with the
+arguments of their ``make tb-<name>`` targets, two at a time on the same two
+CPUs and under the same load.
+Together these twelve took 1,303 s of CPU, and each passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - CPU (s)
+   * - ``tb-random_remote_resets``
+     - 282
+   * - ``tb-reset_in_traffic``
+     - 155
+   * - ``tb-random_resets``
+     - 131
+   * - ``tb-shootdown_bound_full_load``
+     - 126
+   * - ``tb-random_nested_s2``
+     - 122
+   * - ``tb-reset_one_cycle``
+     - 108
+   * - ``tb-random_nested_s3``
+     - 98
+   * - ``tb-random_nested``
+     - 94
+   * - ``tb-hit_latency``
+     - 72
+   * - ``tb-global_under_load``
+     - 45
+   * - ``tb-random_single``
+     - 40
+   * - ``tb-random_single_s2``
+     - 30
+
+``tb-random_remote_resets`` is the newest and the longest, so it now starts
+first, and does not run alone at the end of the step.
 
 Status
 ------
