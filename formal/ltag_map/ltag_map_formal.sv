@@ -94,12 +94,22 @@ module ltag_map_formal (
   reg [NTAG-1:0] past_hold;
   reg [NTAG-1:0] past_active;
   reg [NTAG-1:0] past_free;
+  reg [NTAG-1:0] past_virt;
+  reg [NTAG*`ABT_VMID_W-1:0] past_vmid;
+  reg [NTAG*`ABT_ASID_W-1:0] past_asid;
+  reg [NTAG-1:0] past_split;
+  reg [NTAG-1:0] past_report;
 
   always @(posedge clk) begin
     past_valid  <= 1'b1;
     past_hold   <= rst_n ? hold_any : {NTAG{1'b0}};
     past_active <= rst_n ? ltag_active : {NTAG{1'b0}};
     past_free   <= ltag_free;
+    past_virt   <= ent_virt;
+    past_vmid   <= ent_vmid;
+    past_asid   <= ent_asid;
+    past_split  <= ent_split;
+    past_report <= split_valid ? {{(NTAG - 1) {1'b0}}, 1'b1} << split_ltag : {NTAG{1'b0}};
   end
 
   // RETIRED tags, rebuilt from the retirements and the FREE set
@@ -165,6 +175,26 @@ module ltag_map_formal (
     end
     // no port is answered in reset
     if (past_valid && !rst_n) assert (rv_ack == {NPORT{1'b0}});
+  end
+
+  // What the shootdown proof takes from the map, in every cycle, reset or
+  // not: an entry changes only while its tag is FREE or leaves FREE, a tag
+  // that leaves FREE is ACTIVE unless the engine retires it in that cycle,
+  // and a split flag rises only after a report for its tag.
+  integer t;
+
+  always @(posedge clk) begin
+    if (past_valid) begin
+      for (t = 0; t < NTAG; t = t + 1) begin
+        if (!past_free[t] && !ltag_free[t]) begin
+          assert (ent_virt[t] == past_virt[t] &&
+                  ent_vmid[t*`ABT_VMID_W+:`ABT_VMID_W] == past_vmid[t*`ABT_VMID_W+:`ABT_VMID_W] &&
+                  ent_asid[t*`ABT_ASID_W+:`ABT_ASID_W] == past_asid[t*`ABT_ASID_W+:`ABT_ASID_W]);
+        end
+        if (past_free[t] && !ltag_free[t]) assert (ltag_active[t] || rt_mask[t]);
+        if (ent_split[t] && !past_split[t]) assert (past_report[t]);
+      end
+    end
   end
 
 endmodule

@@ -1,9 +1,11 @@
 `include "abt_defs.vh"
 
 // abt_shootdown with sources that hold their commands, slices that take and
-// finish a probe within a few cycles, a tag map whose entries change only
-// when a FREE tag is handed out, and a walker that reports no split for a
-// tag marked in the same cycle
+// finish a probe within a few cycles, a walker that reports no split for a
+// tag marked in the same cycle, and a tag map that behaves as the ltag_map
+// proof shows: an entry changes only while its tag is FREE or leaves FREE, a
+// tag that leaves FREE is ACTIVE unless the engine retires it, and a split
+// flag rises only after a report for its tag
 module shootdown_formal (
     input wire clk,
     input wire rst_n,
@@ -149,6 +151,7 @@ module shootdown_formal (
   reg [7:0] age_reg;
   reg past_take;
   reg [NTAG-1:0] free_seen_reg;
+  reg [NTAG-1:0] free_since_reg;
   reg [NTAG-1:0] past_free;
 
   always @(posedge clk) begin
@@ -176,14 +179,20 @@ module shootdown_formal (
     if (take) open_cmd_reg <= take_cmd;
     past_free <= ltag_free;
     free_seen_reg <= take ? (ltag_free | past_free) : (free_seen_reg | ltag_free);
+    free_since_reg <= take ? ltag_free : (free_since_reg | ltag_free);
   end
 
   wire [1:0] open_stage = open_cmd_reg[`ABT_CMD_STAGE_R];
   wire open_flush = open_stage == `ABT_STAGE_ALL;
 
   // Tags that were not FREE from the cycle before the handshake on keep
-  // their entry, so the scope of the command is defined for them.
+  // their entry, so the scope of the command is defined for them. Tags handed
+  // out in the cycle before the handshake (fresh) have their entry from the
+  // start cycle on. The candidate compared their FREE fields, so the engine
+  // may cover them beyond the scope, never short of it.
   wire [NTAG-1:0] kept = ~(free_seen_reg | ltag_free);
+  wire [NTAG-1:0] entered = ~(free_since_reg | ltag_free);
+  wire [NTAG-1:0] fresh = entered & ~kept;
 
   // Reference scope of the open command against the entries of this cycle
   reg [NTAG-1:0] ref_cover;
@@ -208,7 +217,7 @@ module shootdown_formal (
         default: ref_cover[t] = 1'b1;
       endcase
       split_now[t] = ent_split[t] || (split_valid && split_ltag == t);
-      if (ref_cover[t] && kept[t] && split_now[t]) ref_split = 1'b1;
+      if (ref_cover[t] && entered[t] && split_now[t]) ref_split = 1'b1;
     end
     ref_retire = open_flush || open_stage == `ABT_STAGE_G || !open_cmd_reg[`ABT_CMD_ADDR_EN] ||
         open_cmd_reg[`ABT_CMD_PAGES_R] > 7 || (open_stage == `ABT_STAGE_VS && ref_split);
@@ -292,13 +301,14 @@ module shootdown_formal (
     if (past_valid && past_gq_wait) assume (gq_valid && gq_cmd == past_gq_cmd);
     if (past_valid && past_lr_wait) assume (lr_valid && lr_cmd == past_lr_cmd);
 
-    // the map changes an entry only when it hands out a FREE tag
+    // tag map, as proved in the ltag_map job
     for (t = 0; t < NTAG; t = t + 1) begin
-      if (past_valid && !past_free[t]) begin
+      if (past_valid && !past_free[t] && !ltag_free[t]) begin
         assume (ent_virt[t] == past_virt[t] &&
                 ent_vmid[t*VMID_W+:VMID_W] == past_vmid[t*VMID_W+:VMID_W] &&
                 ent_asid[t*ASID_W+:ASID_W] == past_asid[t*ASID_W+:ASID_W]);
       end
+      if (past_valid && past_free[t] && !ltag_free[t]) assume (ltag_active[t] || rt_mask[t]);
       assume (!(ltag_free[t] && ltag_active[t]));
 
       // a split flag is set only by a report in the cycle before
@@ -345,6 +355,9 @@ module shootdown_formal (
             assert (rt_mask[t] == ref_cover[t]);
             assert (vsc_clr_mask[t] == ref_cover[t]);
           end
+          if (fresh[t] && ref_cover[t]) begin
+            assert (rs_mask[t] && rt_mask[t] && vsc_clr_mask[t]);
+          end
         end
         assert (!ref_retire || rt_valid);
         assert (!rt_valid || ref_retire || (open_stage == `ABT_STAGE_VS && |(rt_mask & past_split_seen)));
@@ -377,6 +390,7 @@ module shootdown_formal (
       cover (complete && retired_reg && open_stage == `ABT_STAGE_VS && open_cmd_reg[`ABT_CMD_ADDR_EN]);
       cover (complete && open_flush && lr_done);
       cover (complete && take && gq_take);
+      cover (rs_valid && |(fresh & ref_cover));
     end
   end
 
