@@ -79,7 +79,9 @@ Invariants
        every matching tag that was ACTIVE in the start cycle, including one
        handed out in the cycle before it (``a_scope_start_window``), and the
        tag map checker that nothing holds a tag in the cycle it leaves FREE
-       (``a_reuse_unheld``).
+       (``a_reuse_unheld``). The checker ``abt_tag_life_sva`` bound to
+       ``abt_top`` asserts the tag-life invariants (Formal properties) at
+       full size.
    * - Every lookup and fence gets exactly one response with its own ID
      - Model scoreboard (outstanding set per core, empty at the end of every
        test), and an SVA in the miss table that every miss entry is answered
@@ -635,9 +637,10 @@ trace as ``make formal-nostale_tags.bmc``, and the other tasks with
 shared, loaded machine, where the default tasks took 355 s of CPU and six
 minutes in all before the ``nostale`` job. The default ``nostale`` tasks
 and the ``nostale_tags`` rows were measured again on the present tree, each
-task with its own make target, on a machine with a load of about 30 on eight
-cores. The other ``nostale`` rows are from earlier trees and have not been
-run since the lookup pipeline gained its input register.
+task with its own make target, on a machine with a load of about 20 on eight
+cores, and so were the ``ltag_map`` and ``shootdown`` rows. The other
+``nostale`` rows are from earlier trees and have not been run since the
+lookup pipeline gained its input register.
 
 .. list-table::
    :header-rows: 1
@@ -661,10 +664,14 @@ run since the lookup pipeline gained its input register.
      - At four tags and two ports, and at eight tags and four ports, a held
        tag is never FREE and is reused only when nothing holds it. A port
        gets only a live tag of its own key, and one port is answered per
-       cycle, never in reset. The tag states exclude each other.
+       cycle, never in reset. The tag states exclude each other. What the
+       ``shootdown`` proof assumes of the map: an entry changes only while
+       its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE
+       unless it is retired in that cycle, and a split flag rises only in
+       the cycle after a split report for its tag.
      - abc pdr, unbounded
      - PASS
-     - 2 s
+     - 2 s and 44 s
      - ``make formal``
    * - ``miss_table`` ``prove``, ``prove3``
      - Every response answers an outstanding miss of its own core and ID
@@ -691,12 +698,16 @@ run since the lookup pipeline gained its input register.
        source is handshaken per start and gets exactly one completion. With
        slices that take a probe within 3 cycles and answer it within 4, the
        acknowledge comes within 40 cycles, or 200 for flush-all. Restart
-       marks and retirement match a reference scope in the scope cycle, and
-       completion waits for every probe and the drain. Nothing is accepted,
-       started or finished in reset.
+       marks and retirement match a reference scope in the scope cycle for
+       every tag that was not FREE from the cycle before the start on, and
+       hold the scope of a tag handed out in that cycle (the engine may
+       cover more of it, from its FREE fields). Completion waits for every
+       probe and the drain. Nothing is accepted, started or finished in
+       reset. The tag map is assumed to behave as the ``ltag_map`` proof
+       shows.
      - abc pdr, unbounded
      - PASS
-     - 14 s
+     - 25 s and 24 s
      - ``make formal``
    * - ``xlink`` ``both``
      - Two full-size links back to back, either side reset at any time.
@@ -738,7 +749,7 @@ run since the lookup pipeline gained its input register.
        one reset
      - abc bmc3, bounded, depth 26
      - PASS
-     - 110 s
+     - 82 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
@@ -762,8 +773,8 @@ run since the lookup pipeline gained its input register.
        and a tag that a flush in its drain has cleared hold no way, and a
        flush always retires.
      - smtbmc yices, 3-step induction, unbounded
-     - FAIL (the sweep invariant, see below)
-     - 8 s and 13 s
+     - PASS
+     - 6 s and 12 s
      - ``make formal``
    * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
      - Each job reaches its corner cases (listed in its ``.sby`` file).
@@ -801,7 +812,7 @@ run since the lookup pipeline gained its input register.
      - The ``prove`` properties at the full 32 tags and eight ports
      - smtbmc boolector, bounded, depth 10
      - PASS
-     - 75 s
+     - 224 s
      - by hand
    * - ``pte_port`` ``small``
      - The ``full`` properties at four contexts
@@ -856,9 +867,9 @@ run since the lookup pipeline gained its input register.
      - The ``prove`` invariants from one reset, which gives a trace where
        the induction fails
      - abc bmc3, bounded, depth 24
-     - FAIL at step 13 (the sweep invariant)
-     - 9 s
-     - by hand
+     - PASS
+     - 8 s
+     - ``make formal-nostale_tags.bmc``
 
 The pair tasks of the link cut the RTL's 1,024-cycle drain counter, and the
 harness lets each drain end at any time from 32 cycles after reset on. The
@@ -948,15 +959,16 @@ cases that need more steps than these, for example behind a full fill queue or
 a walk restarted several times. The case with reuse adds the sweep of the
 reduced set count, the free and a new resolve, and at depth 30 or more it is
 more than a CI run can afford, because the CPU time of abc bmc3 grows steeply
-with depth (110 s at depth 26, and 814 s for the sweep fault to fail at step
-29). That case is instead closed unbounded by ``nostale_tags``, which proves
+with depth (82 s at depth 26, and 814 s for the sweep fault to fail at step
+29 on an earlier tree). That case is instead closed unbounded by ``nostale_tags``, which proves
 that no entry, fill or holder keeps a tag that is FREE, so a way cannot
-outlive its tag's sweep into a new context. This holds only once that job
-passes, which it does not on the present RTL (below).
+outlive its tag's sweep into a new context.
 
 These planted faults are deliberate test bugs. Each is applied to a copy of
 the tree, never to the product, and run against the no-stale tasks of that
-copy:
+copy with ``make formal-nostale.bmc``, ``make formal-nostale_tags.prove``,
+``make formal-nostale_tags.prove2`` and ``make formal-nostale_tags.bmc``.
+CPU times are in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -969,20 +981,27 @@ copy:
    * - The engine never retires
      - ``abt_shootdown.v``: ``assign rt_valid = scope & cur_retire_reg;``
        becomes ``assign rt_valid = 1'b0;``
-     - fails at step 17 (12 s)
-     - not run
+     - fails at step 17 (9 s)
+     - ``prove`` and ``prove2`` pass, ``bmc`` passes at depth 24
    * - A probe never clears a way
      - ``abt_slice.v``: the probe arm of ``clear_ways``
        (``look_valid & tag_equal & in_mask``) becomes ``{NWAY{1'b0}}``
-     - fails at step 23 (49 s)
-     - not run
+     - fails at step 23 (44 s)
+     - ``prove`` and ``prove2`` pass, ``bmc`` passes at depth 24
    * - A sweep never clears a way
      - ``abt_slice.v``: the scrub arm of ``clear_ways``
        (``look_valid & in_mask``) becomes ``{NWAY{1'b0}}``
-     - passes at depth 26, fails at step 29 of a depth-30 run (814 s)
-     - on the copy with the flush credit change below, ``prove`` fails
-       (induction) and ``bmc`` fails at step 21 (no set below the scrub
-       count holds a way of the sweep's tags)
+     - passes at depth 26 (115 s), and an earlier tree failed at step 29
+       of a depth-30 run (814 s)
+     - ``prove`` and ``prove2`` fail in the induction step (7 s and 11 s),
+       and ``bmc`` fails at step 21 (11 s). ``prove`` and ``bmc`` stop on
+       the invariant that no set below the scrub count holds a way of the
+       sweep's tags, and ``prove2`` on the one that a swept tag holds no
+       way.
+
+The first two faults leave the life of a tag as it was, so ``nostale_tags``
+passes on them, as it should. They are caught by ``nostale`` ``bmc``, and
+the third by ``nostale_tags``, so each fault fails one default task.
 
 The ``bmc2`` task unrolls about 1.7 times the logic of ``bmc`` per step,
 and the steps after 20 are where the solver spends its time. In ten minutes
@@ -1015,32 +1034,135 @@ map from freeing it in the next cycle. The scrubber invariants tie the running
 sweep's mask and set count to the ways, and a flush is followed through its
 three drain cycles by the age that each RETIRED tag keeps in the map.
 
-On the present RTL the job fails, and the README lists it as a failing proof.
 A flush-all credits the tags it cleared in the cycle it completes
-(``flush_swept``), except tags in the mask of a running sweep
-(``sweep_mask``). In the cycle in which the scrubber starts a sweep,
-``sweep_mask`` is still zero, so a tag that the new sweep takes into its mask
-can be credited by the flush as well, and it is freed while the sweep still
-holds it in its mask. The ``bmc`` task reaches this at step 13. If the tag is
-then handed out again, filled into a set the sweep has already passed and
-retired again before the sweep ends, the sweep's done credits it and frees it
-with that way still valid, and the next context to get the tag can hit the
-way. That last part is reasoning and has no trace yet. A bmc of the FREE-tag
-property of the ways alone, with the real miss table, found nothing to depth
-40 at one core (207 s of CPU), where a sweep of two sets is soon over. At full
-size a sweep lasts at least 128 cycles. In a copy of the tree where the flush
-credits tags only while a sweep runs and only outside its mask (one line of
-the tag map), ``prove`` and ``prove2`` pass in 6 s and 12 s of CPU.
+(``flush_swept``). A tag in the mask of a running sweep waits for that sweep
+instead, and a tag that the flush credits is kept out of a sweep that starts
+in the same cycle, so no tag is freed while a sweep still holds it in its
+mask. An earlier tree missed the second case, and ``nostale_tags`` found it.
 
-Every property proved in a unit job, except the tag-life invariants of
-``nostale_tags``, has a twin in the checker bound into that unit in
-``dv/sva``. For those the nearest checks are the slice assertion
-``a_scrub_clears`` and the map's ``a_reuse_unheld``. The link's pair
-properties need both ends, and the top-level testbench has one ``abt_xlink``
-facing the remote cluster model, so they are checked from each end on its own.
-The checker keeps the drain, tag order, in-order acknowledges and the send
-backlog at our end, and the remote cluster model checks order, duplicates and
-acknowledges at the other.
+Every property proved in a unit job has a twin in the checker bound into
+that unit in ``dv/sva``. The tag-life invariants of ``nostale_tags`` span
+the block, so their twins are in ``abt_tag_life_sva``, bound to ``abt_top``,
+where they run at full size in every top-level test. The table below gives
+each twin with the deliberate test bug that makes it fire. Where the
+proof has the one-entry miss buffer, the twin asserts that every tag in the
+miss table's hold mask stays out of FREE. The same checker holds the twins of
+what the ``shootdown`` proof takes from the map (``a_entry_kept``,
+``a_leave_free_active``, ``a_split_reported``) and of its check of tags
+handed out in the cycle before a start (``a_scope_fresh``).
+
+The bugs below are deliberate test bugs. All of them were planted in one copy
+of the tree, each behind a plusarg of its own in that copy only, and the
+copy's default build was run once per bug with the test in its row. The
+testbench stops on the first assertion that fires. In every run but one the
+twin of its row fired, in some runs in the same cycle as other assertions.
+The product has no such switch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Twin in ``abt_tag_life_sva``
+     - Deliberate test bug in the copy
+     - Result
+   * - ``a_flush_cand_retires``
+     - The engine's candidate stage drops the retire flag of a flush-all.
+     - fires in ``tb-flush_on_back_to_back_lookups``
+   * - ``a_flush_cur_retires``
+     - The engine drops the retire flag of a flush-all at its start.
+     - fires in ``tb-flush_on_back_to_back_lookups``
+   * - ``a_flush_no_probe``
+     - A flush-all goes from its scope cycle to the probe state.
+     - fires in ``tb-flush_on_back_to_back_lookups``
+   * - ``a_drain_count``
+     - A retiring command loads a drain count of 3.
+     - fires in ``tb-smoke``
+   * - ``a_tag_state``
+     - A retired tag stays ACTIVE.
+     - fires in ``tb-resolve_during_retire``
+   * - ``a_retired_age``
+     - A retired tag starts at age 0.
+     - fires in ``tb-resolve_during_retire``
+   * - ``a_swept_retired``
+     - A tag that is handed out is marked swept.
+     - fires in ``tb-smoke``
+   * - ``a_sweep_tags_due``
+     - A sweep takes every tag into its mask.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_miss_reg_kept``
+     - The miss register takes the miss's tag with its low bit flipped.
+     - fires in ``tb-smoke``
+   * - ``a_miss_hold_kept``
+     - The miss table's hold mask flips the low bit of a waiting miss's tag.
+     - fires in ``tb-smoke``
+   * - ``a_port_tag_active``
+     - A core port keeps its host tag when the tag is retired.
+     - fires in ``tb-resolve_during_retire``
+   * - ``a_way_not_free``
+     - The map frees a RETIRED tag that no sweep has passed.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_sweep_passed_clear``
+     - A scrub clears no way (the third planted fault above).
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_swept_unheld``
+     - The map credits a sweep's tags while it runs, not at its end.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_flushed_unheld``
+     - A flush-all leaves the ways valid.
+     - fires in ``tb-flush_on_back_to_back_lookups``
+   * - ``a_scrub_flight``
+     - The scrubber does not count a granted scrub as in flight.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_scrub_done``
+     - The slice never reports a scrub as done.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_scrub_busy``
+     - The scrubber ends a sweep with its last scrub still in the slice.
+     - not shown, because the scrubber checker fires a cycle earlier
+       (``a_sweep_time``, ``a_all_sets``) in ``tb-scrub_sweep_urgent`` and
+       the testbench stops there
+   * - ``a_scrub_read_step``
+     - The slice flips a bit of the scrub mask in cycle 1.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_scrub_clear_step``
+     - The slice flips a bit of the scrub mask in cycle 2.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_scrub_read_data``
+     - A scrub does not read the ways.
+     - fires in ``tb-scrub_sweep_urgent``
+   * - ``a_superpage_active``
+     - Superpage entries stay valid when their tag retires.
+     - fires in ``tb-split_superpage_va_fence``
+   * - ``a_fill_kept``
+     - A queued fill takes its tag with the low bit flipped.
+     - fires in ``tb-smoke``
+   * - ``a_queue_count``
+     - The slice queue count resets to 5.
+     - fires in ``tb-smoke``
+   * - ``a_phase_queued``
+     - The queue head resets to its read step.
+     - fires in ``tb-smoke``
+   * - ``a_lookup_kept``
+     - A lookup's tag gets its low bit flipped in slice cycle 1.
+     - fires in ``tb-smoke``
+   * - ``a_entry_kept``
+     - Every entry, FREE or not, takes the key being resolved.
+     - fires in ``tb-smoke``
+   * - ``a_leave_free_active``
+     - A tag that is handed out becomes RETIRED, not ACTIVE.
+     - fires in ``tb-smoke``
+   * - ``a_split_reported``
+     - Every tag out of FREE gets its split flag with no report.
+     - fires in ``tb-smoke``
+   * - ``a_scope_fresh``
+     - The engine drops its start-cycle compare.
+     - fires in ``tb-alloc_at_fence_start``
+
+The link's pair properties need both ends, and the top-level testbench has
+one ``abt_xlink`` facing the remote cluster model, so they are checked from
+each end on its own. The checker keeps the drain, tag order, in-order
+acknowledges and the send backlog at our end, and the remote cluster model
+checks order, duplicates and acknowledges at the other.
 
 Murphi models
 -------------

@@ -85,8 +85,9 @@ Top-level figures come from the default build against the memory model with 150-
 | Test plan cover points hit | all | 160 of 160, two excluded as unreachable | `make coverage` |
 | SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 507 s) | `make formal` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
-| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU | `make formal-nostale.bmc` |
-| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 10 s and 67 s CPU | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
+| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU (82 s run on its own on this tree) | `make formal-nostale.bmc` |
+| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 6 s and 12 s CPU, each run on its own | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
+| Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in 13 tests of the four builds, each run on its own. 29 of the 30 twins fired on a deliberate test bug in a copy of the tree, and `a_scrub_busy` was not shown, because another checker stopped the test first (Aberlour-TLB verification plan, Formal properties) | `make tb-smoke`, `make tb-tag_exhaustion`, `make tb-scrub_sweep_urgent`, `make tb-flush_on_back_to_back_lookups`, `make tb-resolve_during_retire`, `make tb-random_nested`, `make tb-random_resets`, `make tb-alloc_at_fence_start`, `make tb-hit_at_engine_start`, `make tb-reset_in_traffic`, `make tb-smoke_nog`, `make tb-smoke_nolink`, `make tb-smoke_min` |
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 3,626 s (60 minutes), 11,694 s CPU, on commit 8af941d while three layouts and a full synthesis ran on the same machine | `bash .ci/run` |
@@ -124,10 +125,10 @@ None of the items below is a known data corruption or hang of the block.
 | open item | CI time | A whole `bash .ci/run` on this tree took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim, and no run has been made on a quiet machine. In that run the compiler cache served 4,375 of 4,870 mutant compiles (90%), against 71% before precompiled headers were stored. On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` passed in 55 minutes, 52 of them in `test-cov`, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done, so the run failed after 115 minutes. The proofs of that step had passed after 23 minutes, and the mutant rows ran out of time (mutant build cost, below). |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. In the two-CPU run the cache served 71% of the mutant compiles, but the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header and each copy compiled a header of its own. The Makefile now sets the ccache sloppiness (`pch_defines`, `time_macros`) that stores it, and a CI run with that setting has not been measured. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
-| verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds the planted faults that show at step 17 (a tag never retired) and step 23 (a probe that never clears). A sweep that never clears shows only at step 29, after the tag is freed and handed out again, and that path is left to the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag. In simulation the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch it. The tag-life invariants have no simulation twin yet. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
+| verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | open item | pipeline model time | The Murphi pipeline model takes 440 to 461 s on two threads on a loaded machine (`make model`), past the five-minute limit, after request IDs became a scalarset and idle fields were cut (Aberlour-TLB formal models, Pipeline model). Further cuts are listed there and have not been made. |
 | open item | link inbound command | An inbound remote command is offered to the engine straight from the link's address flit, so the block input reaches the engine's start cycle, and a reset of the remote cluster can withdraw a command that waits for the engine. The engine then picks another source, which the interface specification (Cross-cluster link, Restart) now states, and the link checkers allow only that withdrawal. A one-command inbound buffer in `abt_xlink` that takes the block input off the engine's path was tried and is not merged: its link proof (`xlink.both`) did not close and two top-level tests had not passed on it. |
-| verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
+| verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
 | verification limit | engine start cycle | `tb-hit_at_engine_start` presents a lookup to a covered page from another core in every cycle from three before the start of a VA fence, an ASID fence and a global command by VA to three after it. Every such lookup accepted up to the second cycle after the start (the first, for the ASID fence) hit and answered no later than the acknowledge. A lookup presented later is held with ready low and misses, so no hit is accepted in the third cycle after a start and the cover point `c_start_hit_after_3` is excluded. Remote commands and VS-stage and G-stage commands are not swept this way. |
