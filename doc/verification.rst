@@ -1054,9 +1054,11 @@ handed out in the cycle before a start (``a_scope_fresh``).
 The bugs below are deliberate test bugs. All of them were planted in one copy
 of the tree, each behind a plusarg of its own in that copy only, and the
 copy's default build was run once per bug with the test in its row. The
-testbench stops on the first assertion that fires. In every run but one the
-twin of its row fired, in some runs in the same cycle as other assertions.
-The product has no such switch.
+testbench stops on the first assertion that fires. In every run the twin of
+its row fired, in some runs in the same cycle as other assertions. A first
+bug for ``a_scrub_busy``, a sweep that ends with its last scrub still in the
+slice, was stopped a cycle earlier by the scrubber checker, so the table
+gives a second one. The product has no such switch.
 
 .. list-table::
    :header-rows: 1
@@ -1117,10 +1119,8 @@ The product has no such switch.
      - The slice never reports a scrub as done.
      - fires in ``tb-scrub_sweep_urgent``
    * - ``a_scrub_busy``
-     - The scrubber ends a sweep with its last scrub still in the slice.
-     - not shown, because the scrubber checker fires a cycle earlier
-       (``a_sweep_time``, ``a_all_sets``) in ``tb-scrub_sweep_urgent`` and
-       the testbench stops there
+     - A slice starts a scrub with no grant.
+     - fires in ``tb-smoke``
    * - ``a_scrub_read_step``
      - The slice flips a bit of the scrub mask in cycle 1.
      - fires in ``tb-scrub_sweep_urgent``

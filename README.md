@@ -87,7 +87,7 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
 | No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU (82 s run on its own on this tree) | `make formal-nostale.bmc` |
 | No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 6 s and 12 s CPU, each run on its own | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
-| Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in 13 tests of the four builds, each run on its own. 29 of the 30 twins fired on a deliberate test bug in a copy of the tree, and `a_scrub_busy` was not shown, because another checker stopped the test first (Aberlour-TLB verification plan, Formal properties) | `make tb-smoke`, `make tb-tag_exhaustion`, `make tb-scrub_sweep_urgent`, `make tb-flush_on_back_to_back_lookups`, `make tb-resolve_during_retire`, `make tb-random_nested`, `make tb-random_resets`, `make tb-alloc_at_fence_start`, `make tb-hit_at_engine_start`, `make tb-reset_in_traffic`, `make tb-smoke_nog`, `make tb-smoke_nolink`, `make tb-smoke_min` |
+| Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in 13 tests of the four builds, each run on its own. Each of the 30 twins fired on a deliberate test bug in a copy of the tree (Aberlour-TLB verification plan, Formal properties) | `make tb-smoke`, `make tb-tag_exhaustion`, `make tb-scrub_sweep_urgent`, `make tb-flush_on_back_to_back_lookups`, `make tb-resolve_during_retire`, `make tb-random_nested`, `make tb-random_resets`, `make tb-alloc_at_fence_start`, `make tb-hit_at_engine_start`, `make tb-reset_in_traffic`, `make tb-smoke_nog`, `make tb-smoke_nolink`, `make tb-smoke_min` |
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 3,626 s (60 minutes), 11,694 s CPU, on commit 8af941d while three layouts and a full synthesis ran on the same machine | `bash .ci/run` |
