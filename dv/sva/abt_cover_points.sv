@@ -155,7 +155,7 @@ module abt_cover_points #(
           after_fill_set_reg[q*SET_W+:SET_W] <= slice_fill_set[q*SET_W+:SET_W];
         end else if (slice_fill_read[q] || slice_probe_read[q] || slice_superpage_fill[q]) begin
           after_fill_lookup_reg[q] <= 1'b0;
-          after_fill_scrub_reg[q] <= 1'b0;
+          after_fill_scrub_reg[q]  <= 1'b0;
         end
       end
     end
@@ -165,7 +165,7 @@ module abt_cover_points #(
     for (s = 0; s < NSLICE; s = s + 1) begin : g_probe_after
       wire same_set = slice_fill_set[s*SET_W+:SET_W] == after_fill_set_reg[s*SET_W+:SET_W];
       assign probe_after_lookup[s] = slice_probe_read[s] && after_fill_lookup_reg[s] && same_set;
-      assign probe_after_scrub[s] = slice_probe_read[s] && after_fill_scrub_reg[s] && same_set;
+      assign probe_after_scrub[s]  = slice_probe_read[s] && after_fill_scrub_reg[s] && same_set;
     end
   endgenerate
 

@@ -366,8 +366,7 @@ module tb_slice #(
         if (pbf_done_at >= 0 && l.accepted >= pbf_done_at && l.vpn == pbf_vpn && l.ltag == pbf_ltag) begin
           cov_pbf_after++;
           if (res_hit)
-            fail($sformatf("lookup accepted at %0d hit the filled way, which the probe cleared at %0d",
-                           l.accepted, pbf_done_at));
+            fail($sformatf("lookup at %0d hit after prb_done at %0d", l.accepted, pbf_done_at));
         end
       end
     end else if (res_valid) begin
@@ -431,6 +430,7 @@ module tb_slice #(
     bit sweep_scrub = 1'b0;
     bit planned_lookup = 1'b0;
     bit planned_slot;
+    bit withhold;
     int directed_set = -1;
     bit [31:0] directed_mask = '0;
     int t;
@@ -482,12 +482,12 @@ module tb_slice #(
 
     // The queue must leave the slot of a fill's read cycle to lookups and scrubs
     planned_slot = pbf_set >= 0 && !pbf_hold && dut.fill_read && dut.maint_set == 7'(pbf_set);
-    if (planned_slot && mnt_req) fail("maintenance request in the slot between a fill's read and write");
+    if (planned_slot && mnt_req) fail("maintenance request between a fill's read and write");
 
     // slot
-    if (mnt_req && (chance(knobs.withhold) || (between_left >= 1 && between_left <= between_hold) || pbf_hold ||
-                    (pbf_set >= 0 && cycle == pbf_served_at + 1 && pbf_plan.size() != 0)))
-      cov_withheld++;
+    withhold = pbf_hold || (pbf_set >= 0 && cycle == pbf_served_at + 1 && pbf_plan.size() != 0);
+    if (between_left >= 1 && between_left <= between_hold) withhold = 1'b1;
+    if (mnt_req && (chance(knobs.withhold) || withhold)) cov_withheld++;
     else mnt_grant = mnt_req;
     slot_free = !mnt_grant;
 
@@ -1114,7 +1114,7 @@ module tb_slice #(
       for (int i = 0; i < 24; i++) push_lookup(page, 5'(filled));
       pbf_hold = 1'b0;
       drain();
-      if (pbf_plan.size() != 0) fail($sformatf("round %0d: planned slots between the fill's read and write not all taken", r));
+      if (pbf_plan.size() != 0) fail($sformatf("round %0d: planned slots not all taken", r));
       if (pbf_done_at < 0) fail($sformatf("round %0d: probe never completed", r));
       pbf_set = -1;
       pbf_done_at = -1;
@@ -1262,7 +1262,7 @@ module tb_slice #(
         "consecutive sweep scrubs %0d, scrub before fill write %0d/%0d (same cycle/earlier), dropped %0d, probe behind scrub %0d",
         cov_scrub_consecutive, cov_between_same, cov_between_before, cov_between_dropped,
         cov_probe_behind);
-    $display("between a fill and its probe: %0d lookup slots, %0d scrub slots, %0d lookups after prb_done",
+    $display("probe behind fill: %0d lookup slots, %0d scrub slots, %0d lookups after prb_done",
              cov_pbf_lookup, cov_pbf_scrub, cov_pbf_after);
 
     if (cov_back_to_back < 400) fail("too few back-to-back lookups to different sets");
