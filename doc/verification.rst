@@ -1223,10 +1223,12 @@ each copy was built and run with the tests named below.
        pass. The core request monitor never flags a lookup that needs a
        slice, and the extra stall did not meet a lookup that the port
        answers itself in these runs.
-   * - CORE_FAULT
-     - CORE_OLD
-     - CORE_NEW
-     - CORE_RESULT
+   * - The core port holds a context write off in the same stall
+     - ``abt_core_port.v``: ``wire ctxw_take = req_open && op_ctxw;``
+     - ``wire ctxw_take = req_open && op_ctxw && !stall;``
+     - ``tb-ctxw_ordering`` fails with the core request monitor's message
+       (core 3, ready low in cycle 657 for a context write).
+       ``tb-smoke`` and ``tb-random_single`` pass.
 
 Continuous integration
 ----------------------
