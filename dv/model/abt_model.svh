@@ -234,12 +234,23 @@ class abt_model;
     irq_fault = 1;
   endfunction
 
-  function bit hit_plausible(abt_lookup l);
+  // A walk can fill its entry and then lose its answer to a restart, so a
+  // hit is also plausible while a miss on the same page and context waits
+  // for its walk.
+  function bit hit_plausible(abt_lookup l, abt_rsp_t r);
     string key = ctx_key(l.ctx);
+    bit [37:0] hit_base = l.va[49:12] & ~(size_pages(r.size) - 1);
     for (int s = `ABT_SIZE_4K; s <= `ABT_SIZE_512G; s++) begin
       bit [37:0] base = l.va[49:12] & ~(size_pages(s[2:0]) - 1);
       if (returned.exists($sformatf("%s/%h/%0d", key, base, s))) return 1;
     end
+    for (int c = 0; c < NCORE; c++)
+      for (int i = 0; i < NID; i++) begin
+        abt_lookup p = pending[c][i];
+        if (p != null && now - p.t_acc > HIT_LATENCY && ctx_key(p.ctx) == key &&
+            (p.va[49:12] & ~(size_pages(r.size) - 1)) == hit_base)
+          return 1;
+      end
     return 0;
   endfunction
 
@@ -322,7 +333,7 @@ class abt_model;
       error($sformatf("%s accepted at %0d: got %s; legal:%s", what, l.t_acc, rsp_str(r), legal));
       return;
     end
-    if (r.hit && !hit_plausible(l))
+    if (r.hit && !hit_plausible(l, r))
       error($sformatf("%s: hit on a page no walk has returned since reset or flush", what));
     if (r.kind == `ABT_RSP_XLATE) begin
       abt_l1_entry e = new();
