@@ -207,9 +207,15 @@ architecture document and the Aberlour-TLB interface specification.
        for its first slot only after the fill has written. The architecture
        document (Lookup path) now states it. Lookups and the scrubber may
        still use the slot between a fill's read and write slots.
-     - ``test-slice`` (fills and probes to one set queued back to back in
-       random traffic, checked against the bench's slice model) and
-       ``tb-inval_on_leaf_return``. No test isolates this exact case.
+     - The probe-behind-fill phase of ``test-slice``, which hands the slot
+       between a fill's read and write to a lookup or a scrub and fails on a
+       copy whose queue lets the probe ask in that slot (a deliberate test
+       bug), and ``tb-probe_behind_fill``, which sweeps a page fence around
+       the report of a walk whose fill queues behind another fill (cover
+       points ``c_probe_behind_fill_lookup`` and
+       ``c_probe_behind_fill_scrub``). The top-level test does not fail on
+       that copy, because the extra grant leaves the probe's timing as it
+       was.
    * - R20
      - Core 0 has lookups accepted in cycles 10 and 11 and presents another
        in 12, while a walk answer for core 0 waits. The lookup of cycle 10
@@ -225,9 +231,12 @@ architecture document and the Aberlour-TLB interface specification.
        earlier owns, whether that lookup hits or misses, and that a lookup
        is held off when a walk or fence answer waits and lookups were
        accepted in both of the two cycles before.
-     - The core port checker (``a_walk_stall``, ``a_walk_progress``) in every
-       top-level test. The core request monitor does not check the ready
-       rule.
+     - The core port checker (``a_walk_stall``, ``a_walk_progress``) and the
+       core request monitor, which checks the ready rule in every top-level
+       test and fails ``tb-ctxw_ordering`` on a copy that holds context
+       writes off in the stall (a deliberate test bug). The monitor sees
+       only the ports, so it never flags a lookup that waits for a slice
+       slot or a local tag.
    * - R21
      - R4 on the registered lookup pipeline. A lookup under tag 7 is
        accepted in cycle 11, the start cycle of a flush-all, misses in cycle
@@ -325,6 +334,82 @@ architecture document and the Aberlour-TLB interface specification.
      - ``make gate-units`` (nine unit modules pass ``tb-smoke``; the slices,
        the miss table, the walker and the G-stage walk cache have not been
        run) and ``make gate-test`` (not run)
+   * - R29
+     - The tag-life invariants are proved only at reduced sizes with a
+       one-entry buffer in place of the miss table. A fault that keeps a
+       FREE tag in a full-size holder (the real miss table's hold mask, a
+       second slice) would pass every proof and show in simulation only as
+       a stale hit much later, if at all.
+     - Medium
+     - Each invariant of ``nostale_tags`` and each new proved property of
+       the tag map has a concurrent twin in ``abt_tag_life_sva``, bound at
+       ``abt_top`` at full size, and the real miss table's hold mask is
+       checked in place of the buffer.
+     - Every top-level test, and each of the 30 twins fired on a deliberate
+       test bug in a copy (verification plan, Formal properties)
+   * - R30
+     - The engine proof assumed of the tag map that an entry keeps its
+       fields while its tag returns to FREE. The real map clears them, so
+       the proof rested on an assumption that the design does not meet, and
+       tags that were FREE in the cycle before a start were left out.
+     - Medium
+     - The ``ltag_map`` proof now proves what the engine proof assumes
+       (entries change only while FREE or leaving FREE, a tag leaves FREE
+       as ACTIVE unless retired in that cycle, a split flag rises only
+       after a report), and the engine proof checks the FREE-before-start
+       tags against the reference scope.
+     - ``formal-ltag_map.prove``, ``formal-ltag_map.prove8``,
+       ``formal-shootdown.prove`` and its new cover point
+   * - R31
+     - The pipeline Murphi model ran 440 to 461 s, past the five-minute
+       limit for ``make model``.
+     - Low
+     - Tags and ways became scalarsets and idle inputs were cut. Two cuts
+       leave behaviour out, each a constant with the test that covers it
+       (Aberlour-TLB formal models, Pipeline model).
+     - ``make model``, 189 s on two threads, and the five recorded
+       counterexamples found again on copies with each fault reinstated
+   * - R32
+     - The step limits of ``make ci`` added up to 165 minutes and the
+       installs to 25 more, so a hang in one step followed by a slow step
+       could take a run past the 120 minutes that CI allows.
+     - Medium
+     - ``make ci`` stops each step at its own limit or at 115 minutes from
+       the start of ``.ci/run``, whichever comes first, and a step with no
+       time left fails without starting.
+     - Dummy hanging steps (verification plan, Continuous integration) and
+       the two-CPU run in the README
+   * - R33
+     - The slice's maintenance phase register stepped on the crossbar's
+       grant, which crosses 760 um back from the crossbar, and the fill
+       queue's ready came from the queue count through logic. Both passed
+       before placement with less than the third of their delay that the
+       budgets keep for placement.
+     - Medium
+     - The head steps as if its request were granted and a refusal flop
+       sends it back, so the grant loads one flop, and ``fill_ready`` comes
+       from a flop set from the next queue count.
+     - ``make sta-abt_slice`` (+89.8 and +149.8 ps), ``test-slice`` and the
+       slice assertions on the fill room and the compare key
+   * - R34
+     - The budget row from the slice compare through the result merge to
+       the core port's response register added up to 2,451 ps, 1 ps over
+       the cycle less the uncertainty.
+     - Low
+     - The merge has 569 ps.
+     - ``make synth`` on that path
+   * - R35
+     - The engine's ``flush_swept`` and the scrubber's ``sweep_mask`` pass
+       through the tag map to ``sweep_need`` and on to the scrubber's start
+       in one cycle, and no split named these nets. Each unit took the
+       default 1,015 ps on its side, which left the map nothing, and the
+       map's layout stood at -722 ps after clock tree synthesis.
+     - High
+     - Splits for the three nets: both sources are due at 800 ps and the
+       map delivers ``sweep_need`` by 1,100 ps.
+     - The map's netlist timed with the new constraints (+50.5 ps worst,
+       on another path). The layouts of the map, the engine and the
+       scrubber with them are listed in the README.
 
 The lookup pipeline change was also worked through these cases, which held:
 lookups in every cycle from two before to two after a fill write, a probe
