@@ -791,17 +791,29 @@ finished step counts only the steps that finished.
      - Peak GB
      - Pass
    * - ``make pnr-abt_scrubber``
-     - tree before the lookup pipeline merge, current constraints (the
-       scrubber's RTL and constraints are the same on this tree)
-     - 695
-     - 99.1
+     - this tree and constraints, with the sweep start splits
+     - 693
+     - 99.5
      - 132.0
-     - 44.2
-     - 32.3
+     - 45.6
+     - 32.2
      - 0
      - 0
-     - 0.44
-     - 1.5
+     - 0.17
+     - 1.3
+     - yes
+   * - ``make pnr-abt_pte_port``
+     - the tree before the slice input registers, whose PTE port RTL and
+       constraints are the current ones
+     - 5,165
+     - 385.4
+     - 579.9
+     - 66.3
+     - 31.4
+     - 0
+     - 0
+     - 1.10
+     - 3.0
      - yes
    * - ``make pnr-abt_core_port``
      - this tree and constraints
