@@ -58,8 +58,9 @@ means one field of *W* bits per core.
 Every output is driven from flops through at most a shallow decode and the
 reset gate, and depends on no input of the same cycle other than ``rst_n``.
 The exceptions are the ready outputs (``s_core_req_ready``,
-``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_xlink_ready``
-and ``m_axi_rready``), which may depend on inputs of the same cycle. No valid
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and
+``m_axi_rready``), which may depend on inputs of the same cycle.
+``s_xlink_ready`` comes from a flop and the reset gate only. No valid
 input may depend on a ready output. The L1 invalidation outputs are decoded
 from the shootdown engine's state and ``irq`` is an AND-OR of the interrupt
 status and enable flops. The output delays of the synthesis constraints
@@ -983,9 +984,10 @@ other command (by VA, VA range, ASID, VMID, GPA or stage) is acknowledged
 within 40 cycles of its accept. Both bounds hold with all eight cores issuing
 lookups, sixteen walks in flight and every source busy.
 
-The accept is always the start of the command in the engine. A fence waits
-with ready low, a remote command waits with its address flit not accepted,
-and a global command waits in the queue. The engine takes inbound remote
+A fence and a global command are accepted when the engine starts them. A
+fence waits with ready low and a global command waits in the queue. A remote
+command is accepted into the link's inbound register and waits there for its
+start, and that wait counts in its bound. The engine takes inbound remote
 commands first and the local fences and the global queue round-robin among
 themselves. A global command is dequeued only when the link can take it (in
 RUN, with fewer than four outbound commands outstanding), and its flits are
@@ -1003,7 +1005,9 @@ A stream of commands can restart the same walk again and again. A walk that
 has been restarted four times (the restart limit) is protected. The engine
 does not start a command that covers the context of a protected walk until
 that walk has answered its misses. The acknowledge bounds count from the
-start, so they still hold, but the accept of such a command waits.
+start, so they still hold, but the accept of such a command waits. A remote
+command is already accepted when it is held back this way, so its bound
+then counts from its start.
 
 Scrubber sweeps
 ~~~~~~~~~~~~~~~
@@ -1337,10 +1341,17 @@ engine and answers with a one-cycle acknowledge pulse carrying the command's
 tag. Acknowledges come back in the order the commands were sent, so the
 sender matches each one to its oldest outstanding command.
 
-This block accepts the address flit of an inbound command only in the cycle
-its engine starts the command, so that handshake is the accept of the remote
-command. The header flit is accepted earlier. Inbound commands never wait for
-outbound ones, so two commands crossing on the link cannot deadlock.
+This block takes the address flit of an inbound command into a
+one-command inbound register, and the engine starts the command from that
+register. The handshake of the address flit is the accept of the remote
+command. While a command is held, ``s_xlink_ready`` is low and no flit of
+any type is taken, so a ``SYNC`` never passes a held command. With the
+engine idle, a command accepted in cycle *t* starts in cycle *t* + 3 and the
+register takes a flit again from cycle *t* + 4. The engine takes inbound
+commands ahead of its other sources, so a held command waits at most for
+the end of the command in progress (and for the fence livelock rule).
+Inbound commands never wait for outbound ones, so two commands crossing on
+the link cannot deadlock.
 
 The acknowledge wires must be no slower than the flit wires. An acknowledge
 pulsed in a cycle reaches the peer no later than a flit that this side hands
@@ -1370,16 +1381,37 @@ puts it in DRAIN.
    also moves the side to RUN, because a peer that sends ``SYNC`` has just
    left reset and owes nothing. A ``SYNC_ACK`` that still arrives for that
    ``SYNC`` later is consumed in RUN.
-3. RUN. A command is accepted when the engine takes it, and its address
-   flit is held on the link until then. A peer that is reset drops the flit
-   it was offering, so a command that was waiting for the engine leaves
-   without an acknowledge, and the engine picks another source. A side
-   that receives ``SYNC`` drops a half-received command,
-   finishes the remote command it is applying and pulses its acknowledge,
-   finishes sending the command whose header is already out, and then sends
-   ``SYNC_ACK``. After it, the side sends again every command that the peer
-   has not acknowledged, oldest first and with its original tag, and then
-   carries on with new commands.
+3. RUN. Commands flow as in Commands and acknowledges. A side that
+   receives ``SYNC`` drops a half-received command, finishes the remote
+   command it is applying and pulses its acknowledge, finishes sending the
+   command whose header is already out, and then sends ``SYNC_ACK``. After
+   it, the side sends again every command that the peer has not
+   acknowledged, oldest first and with its original tag, and then carries
+   on with new commands.
+
+A command in the inbound register has been accepted, and a reset of either
+side affects it as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Reset
+     - Held command
+   * - This block
+     - Lost with the register, and never acknowledged. The peer sends it
+       again after the restart, because it is still outstanding there.
+   * - The peer
+     - Applied and acknowledged as usual, within the remote bound. The
+       peer is in DRAIN or WAIT by then and drops the acknowledge. The
+       peer's ``SYNC`` waits on the link until the held command has
+       started, and ``SYNC_ACK`` waits for its acknowledge, so the
+       acknowledge always reaches the peer before it runs again.
+
+A flit that the peer was still offering when it was reset, a header or an
+address flit that the inbound register had not taken, was never accepted,
+and the peer forgets it. A header without its address flit is dropped when
+the peer's ``SYNC`` arrives.
 
 ``LINK_STATUS[0]`` (synced) reads 1 in RUN. The engine starts a global
 command only in RUN, so a global command never waits for the peer inside the
@@ -1483,7 +1515,8 @@ Reset
 Reset clears every valid bit of the TLB, both walk caches, every local tag,
 the miss table, every walk, the invalidation engine, the command queue (queued
 commands are lost), the shadows, the fault records, every register to its
-reset value, and the link state. During reset no port accepts a transfer.
+reset value, and the link state (a remote command in the inbound register is
+lost, and the remote cluster sends it again, see Restart). During reset no port accepts a transfer.
 Every ready output and every valid output is low, and ``irq`` is low. In the
 first cycle after reset every port can accept: a lookup (answered locally,
 because the shadows are Bare), a context write, an AXI4-Lite read or write,

@@ -1,10 +1,10 @@
 // Cross-cluster invalidation link. Global commands leave as a header and an
 // address flit with tags 0 to 3 in turn, stay in a four-entry buffer until the
 // peer acknowledges them in order, and are sent again when the peer restarts.
-// A remote command's address flit is taken only in the cycle the engine
-// starts the command, and the command is acknowledged with its tag when the
-// engine is done. After reset we ignore the link for 1,024 cycles, then
-// restart it with SYNC and SYNC_ACK.
+// A remote command's address flit is taken into a one-command inbound
+// register, the engine starts the command from there, and the command is
+// acknowledged with its tag when the engine is done. After reset we ignore
+// the link for 1,024 cycles, then restart it with SYNC and SYNC_ACK.
 `include "abt_defs.vh"
 
 module abt_xlink #(
@@ -103,6 +103,12 @@ module abt_xlink #(
       reg [TAG_W-1:0] rx_tag_reg;
       reg [HDR_W-1:0] rx_hdr_reg;
 
+      // Inbound command for the engine. The header stays in rx_hdr_reg,
+      // because no flit is taken while a command is held.
+      reg hold_valid_reg;
+      reg hold_valid_next;
+      reg [`ABT_VPN_W-1:0] hold_vpn_reg;
+
       // Tags of commands the engine holds, oldest first
       reg [TAG_W-1:0] owed_tag_reg[0:MAX_OUT-1];
       reg [TAG_W-1:0] owed_head_reg;
@@ -120,14 +126,15 @@ module abt_xlink #(
       wire ls_fire = ls_valid && ls_ready_int;
       wire tx_load = !tx_valid_reg || m_xlink_ready;
 
-      // Inbound flit decode. In RUN the address flit that completes a
-      // command waits for the engine, and every other flit is taken.
+      // Inbound flit decode. Every flit waits while a command is held, so
+      // the ready comes from a flop and a SYNC never overtakes the held
+      // command.
       wire [2:0] rx_type = s_xlink_data[`ABT_FLIT_TYPE_R];
-      wire rx_complete = running && rx_half_reg && (rx_type == `ABT_FLIT_CMD_ADDR);
-      wire lr_valid_int = s_xlink_valid && rx_complete;
-      wire lr_fire = lr_valid_int && lr_ready;
-      wire s_ready_int = !rx_complete || lr_ready;
+      wire s_ready_int = !hold_valid_reg;
       wire rx_fire = s_xlink_valid && s_ready_int;
+      wire rx_complete = running && rx_half_reg && (rx_type == `ABT_FLIT_CMD_ADDR);
+      wire hold_load = rx_fire && rx_complete;
+      wire lr_fire = hold_valid_reg && lr_ready;
       wire rx_hdr = rx_fire && (rx_type == `ABT_FLIT_CMD_HDR);
       wire rx_addr = rx_fire && (rx_type == `ABT_FLIT_CMD_ADDR);
       wire rx_sync = rx_fire && (rx_type == `ABT_FLIT_SYNC);
@@ -143,7 +150,8 @@ module abt_xlink #(
       // owed acknowledge has left, then the address of a half-sent command,
       // then the next header.
       wire send_sync = tx_load && need_sync_reg;
-      wire send_sack = tx_load && !need_sync_reg && need_sack_reg && !half_reg && (owed_count_reg == 0);
+      wire send_sack = tx_load && !need_sync_reg && need_sack_reg && !half_reg && !hold_valid_reg &&
+          (owed_count_reg == 0);
       wire send_addr = tx_load && !need_sync_reg && running && half_reg;
       wire send_hdr = tx_load && !need_sync_reg && running && !need_sack_reg && !half_reg &&
           (sent_count_reg < out_count_reg);
@@ -264,6 +272,12 @@ module abt_xlink #(
       end
 
       always @(*) begin
+        hold_valid_next = hold_valid_reg;
+        if (hold_load) begin
+          hold_valid_next = 1'b1;
+        end else if (lr_fire) begin
+          hold_valid_next = 1'b0;
+        end
         owed_count_next = owed_count_reg + {2'd0, lr_fire} - {2'd0, lr_done};
       end
 
@@ -281,6 +295,7 @@ module abt_xlink #(
           half_reg <= 1'b0;
           tx_valid_reg <= 1'b0;
           rx_half_reg <= 1'b0;
+          hold_valid_reg <= 1'b0;
           owed_head_reg <= {TAG_W{1'b0}};
           owed_count_reg <= {COUNT_W{1'b0}};
           ack_valid_reg <= 1'b0;
@@ -297,6 +312,7 @@ module abt_xlink #(
           half_reg <= half_next;
           tx_valid_reg <= tx_valid_next;
           rx_half_reg <= rx_half_next;
+          hold_valid_reg <= hold_valid_next;
           owed_head_reg <= owed_head_reg + {{(TAG_W - 1) {1'b0}}, lr_done};
           owed_count_reg <= owed_count_next;
           ack_valid_reg <= lr_done;
@@ -314,6 +330,9 @@ module abt_xlink #(
         if (rx_hdr) begin
           rx_tag_reg <= s_xlink_data[`ABT_FLIT_TAG_R];
           rx_hdr_reg <= s_xlink_data[HDR_W+7:8];
+        end
+        if (hold_load) begin
+          hold_vpn_reg <= s_xlink_data[`ABT_FLIT_VPN_R];
         end
         if (lr_fire) begin
           owed_tag_reg[owed_head_reg+owed_count_reg[TAG_W-1:0]] <= rx_tag_reg;
@@ -334,14 +353,14 @@ module abt_xlink #(
       assign rx_cmd[`ABT_CMD_ASID_R] = rx_hdr_reg[45:30];
       assign rx_cmd[`ABT_CMD_VMID_R] = rx_hdr_reg[29:16];
       assign rx_cmd[`ABT_CMD_PAGES_R] = rx_hdr_reg[15:0];
-      assign rx_cmd[`ABT_CMD_VPN_R] = s_xlink_data[`ABT_FLIT_VPN_R];
+      assign rx_cmd[`ABT_CMD_VPN_R] = hold_vpn_reg;
 
       assign m_xlink_valid = rst_n && tx_valid_reg;
       assign m_xlink_data = tx_data_reg;
       assign s_xlink_ready = rst_n && s_ready_int;
       assign m_xlink_ack_valid = rst_n && ack_valid_reg;
       assign m_xlink_ack_tag = ack_tag_reg;
-      assign lr_valid = rst_n && lr_valid_int;
+      assign lr_valid = rst_n && hold_valid_reg;
       assign lr_cmd = rx_cmd;
       assign ls_ready = rst_n && ls_ready_int;
       assign ls_acked = rst_n && ls_acked_reg;

@@ -114,11 +114,8 @@ module abt_shootdown_sva (
   assert property (lr_ready |-> lr_valid);
   a_gq_hold :
   assert property (gq_valid && !gq_ready |=> gq_valid && $stable(gq_cmd));
-  // A remote command can be withdrawn by a reset of the remote cluster, and
-  // the start then finds its source gone and picks again. It never changes
-  // while it is offered.
   a_lr_hold :
-  assert property (lr_valid && !lr_ready |=> !lr_valid || $stable(lr_cmd));
+  assert property (lr_valid && !lr_ready |=> lr_valid && $stable(lr_cmd));
   a_one_take :
   assert property ($onehot0({fn_take, gq_take, lr_take}));
   a_ls_with_gq :

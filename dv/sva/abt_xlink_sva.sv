@@ -59,11 +59,10 @@ module abt_xlink_sva #(
   assert property (@(posedge clk) disable iff (1'b0)
       !rst_n |-> !m_xlink_valid && !m_xlink_ack_valid && !lr_valid && !ls_acked);
 
-  // Engine side handshakes. The remote cluster is reset on its own and drops
-  // a flit it was offering, and the waiting command goes with it. That is
-  // the only way a command may leave without its take.
+  // Engine side handshakes. A held command stays until the engine takes it,
+  // whatever the remote cluster does.
   a_lr_stable :
-  assert property (lr_valid && !lr_ready |=> (lr_valid && $stable(lr_cmd)) || !s_xlink_valid);
+  assert property (lr_valid && !lr_ready |=> lr_valid && $stable(lr_cmd));
 
   generate
     if (XLINK_EN != 0) begin : g_link
@@ -212,9 +211,23 @@ module abt_xlink_sva #(
       a_rx_sack_answers :
       assert property (rx_fire && synced && rx_type == `ABT_FLIT_SYNC_ACK |-> sync_out);
 
-      // a remote command is accepted with its address flit
+      // A remote command is accepted with its address flit and offered to
+      // the engine from the next cycle, from flops only. No flit is taken
+      // while it is held.
+      logic rx_addr_fire;
+      logic [`ABT_VPN_W-1:0] rx_addr_vpn;
+
+      always_ff @(posedge clk) begin
+        rx_addr_fire <= rx_fire && synced && rx_type == `ABT_FLIT_CMD_ADDR && rx_half;
+        rx_addr_vpn  <= s_xlink_data[`ABT_FLIT_VPN_R];
+      end
+
       a_lr_is_addr :
-      assert property (lr_fire |-> rx_fire && rx_type == `ABT_FLIT_CMD_ADDR && rx_half);
+      assert property (lr_valid && !$past(lr_valid) |-> rx_addr_fire);
+      a_lr_after_addr :
+      assert property (rx_addr_fire |-> lr_valid && lr_cmd[`ABT_CMD_VPN_R] == rx_addr_vpn);
+      a_rx_wait_hold :
+      assert property (lr_valid |-> !s_xlink_ready);
 
       // acknowledges of remote commands: one per engine completion, in order
       a_done_owed :
@@ -258,6 +271,10 @@ module abt_xlink_sva #(
           sack_owed <= 1'b0;
         end
       end
+
+      // SYNC_ACK leaves after the acknowledge of every command we took
+      a_sack_after_acks :
+      assert property (tx_fire && tx_type == `ABT_FLIT_SYNC_ACK |-> !lr_valid && owed_q.size() == 0);
 
       a_tx_backlog_sent :
       assert property ((synced && !sack_owed && !ls_valid && m_xlink_ready)

@@ -127,14 +127,30 @@ module xlink_formal (
         {(CMD_W - SEQ_LSB - SEQ_W) {1'b0}}, taken_reg, {SEQ_LSB{1'b0}}
       };
 
-      // Receiver side g: the engine and the last command handed to it
+      // Receiver side g: the engine and the last command handed to it. A
+      // command held across a reset of its sender is stale. It is still
+      // applied and acknowledged, and the sender, which drains, drops that
+      // acknowledge.
       reg engine_busy_reg;
       reg engine_current_reg;
       reg [SEQ_W-1:0] engine_seq_reg;
       reg seen_reg;
       reg [SEQ_W-1:0] last_reg;
+      reg stale_reg;
       wire lr_fire = lr_valid[g] && lr_ready[g];
+      wire fresh_fire = lr_fire && !stale_reg;
       wire [SEQ_W-1:0] lr_seq = lr_cmd[g*CMD_W+SEQ_LSB+:SEQ_W];
+      wire hold_load = g_side[g].link.g_link.hold_load;
+
+      always @(posedge clk) begin
+        if (!rst_n[g]) begin
+          stale_reg <= 1'b0;
+        end else if (!rst_n[P]) begin
+          stale_reg <= 1'b1;
+        end else if (hold_load) begin
+          stale_reg <= 1'b0;
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n[g]) begin
@@ -160,11 +176,11 @@ module xlink_formal (
         if (!rst_n[P]) begin
           engine_current_reg <= 1'b0;
         end else if (lr_fire) begin
-          engine_current_reg <= 1'b1;
+          engine_current_reg <= !stale_reg;
         end
         if (!rst_n[g] || !rst_n[P]) begin
           seen_reg <= 1'b0;
-        end else if (lr_fire) begin
+        end else if (fresh_fire) begin
           seen_reg <= 1'b1;
           last_reg <= lr_seq;
         end
@@ -215,17 +231,19 @@ module xlink_formal (
 
 `ifdef PROGRESS
       // Steps of the oldest command once both sides run: a SYNC_ACK we
-      // still owe, sending the command, the peer engine taking it, applying
-      // it, the acknowledge pulse and its count here. Each step has a short
+      // still owe, sending the command, the peer taking its address flit,
+      // the peer engine taking it from the inbound register, applying it,
+      // the acknowledge pulse and its count here. Each step has a short
       // bound, and the age is at most the bounds of the steps before plus
       // the time in this one, so the steps add up to 23 cycles. pdr did not
       // converge on the acknowledge bound without these helpers.
       localparam [2:0] STEP_SACK = 3'd0;
       localparam [2:0] STEP_SEND = 3'd1;
       localparam [2:0] STEP_TAKE = 3'd2;
-      localparam [2:0] STEP_APPLY = 3'd3;
-      localparam [2:0] STEP_ACK = 3'd4;
-      localparam [2:0] STEP_COUNT = 3'd5;
+      localparam [2:0] STEP_HOLD = 3'd3;
+      localparam [2:0] STEP_APPLY = 3'd4;
+      localparam [2:0] STEP_ACK = 3'd5;
+      localparam [2:0] STEP_COUNT = 3'd6;
 
       wire counting = rst_n[0] && rst_n[1] && both_run && waiting != 0;
       reg [2:0] step;
@@ -244,6 +262,8 @@ module xlink_formal (
           step = STEP_ACK;
         end else if (g_check[P].engine_busy_reg) begin
           step = STEP_APPLY;
+        end else if (g_side[P].link.g_link.hold_valid_reg) begin
+          step = STEP_HOLD;
         end else if (g_side[g].link.g_link.sent_count_reg != 3'd0) begin
           step = STEP_TAKE;
         end else if (!g_side[g].link.g_link.need_sack_reg) begin
@@ -254,7 +274,8 @@ module xlink_formal (
         case (step)
           STEP_SACK: {step_start, step_length} = {5'd0, 4'd4};
           STEP_SEND: {step_start, step_length} = {5'd4, 4'd4};
-          STEP_TAKE: {step_start, step_length} = {5'd8, 4'd6};
+          STEP_TAKE: {step_start, step_length} = {5'd8, 4'd2};
+          STEP_HOLD: {step_start, step_length} = {5'd10, 4'd4};
           STEP_APPLY: {step_start, step_length} = {5'd14, 4'd7};
           STEP_ACK: {step_start, step_length} = {5'd21, 4'd1};
           default: {step_start, step_length} = {5'd22, 4'd1};
@@ -291,6 +312,7 @@ module xlink_formal (
 `endif
         if (past_valid && past_ls_wait) assume (ls_valid[g]);
         if (!rst_n[g]) assume (!lr_ready[g] && !lr_done[g]);
+        if (lr_ready[g]) assume (lr_valid[g]);
         if (lr_ready[g]) assume (!engine_busy_reg || lr_done[g]);
         if (lr_done[g]) assume (engine_busy_reg);
         if (rst_n[g] && lr_valid[g] && !engine_busy_reg && take_wait_reg == TAKE_WAIT - 1) begin
@@ -306,8 +328,10 @@ module xlink_formal (
 
       always @(*) begin
         if (past_valid && rst_n[g]) begin
-          assert (!lr_fire || lr_seq == expect_seq);
-          assert (!lr_fire || (lr_seq - g_check[P].acked_reg) < peer_waiting);
+          assert (!fresh_fire || lr_seq == expect_seq);
+          assert (!fresh_fire || (lr_seq - g_check[P].acked_reg) < peer_waiting);
+          // the held command never changes, and no flit passes it
+          assert (!lr_valid[g] || !s_ready[g]);
         end
         if (past_valid && rst_n[g]) begin
           // at most four outstanding, and each acknowledge is of the oldest
@@ -330,8 +354,9 @@ module xlink_formal (
 
 `ifdef COVER
   // Reachability: four commands outstanding, an acknowledge after a full
-  // pass through the peer engine on each side, and a command of side 0
-  // acknowledged after side 1 restarted
+  // pass through the peer engine on each side, a command of side 0
+  // acknowledged after side 1 restarted, and a command held across a reset
+  // of its sender and then applied
   reg restarted_reg;
   always @(posedge clk) begin
     if (!past_valid) begin
@@ -347,6 +372,7 @@ module xlink_formal (
       cover (ls_acked[0] && g_check[0].ack_age_reg >= 6'd10);
       cover (ls_acked[1] && g_check[1].ack_age_reg >= 6'd10);
       cover (restarted_reg && both_run && ls_acked[0]);
+      cover (g_check[0].lr_fire && g_check[0].stale_reg);
     end
   end
 `endif
