@@ -972,7 +972,8 @@ Acknowledge bounds
      - Fence handshake on ``s_core_req``
      - FENCE response valid on ``m_core_rsp``
    * - Remote command
-     - Handshake of its address flit on ``s_xlink``
+     - Start by the engine from the link's inbound register, the cycle
+       before ``s_xlink_ready`` returns high after its address flit
      - ``m_xlink_ack_valid`` pulse with its tag
    * - Global command
      - Dequeue from the command queue by the engine (counted by
@@ -984,10 +985,12 @@ other command (by VA, VA range, ASID, VMID, GPA or stage) is acknowledged
 within 40 cycles of its accept. Both bounds hold with all eight cores issuing
 lookups, sixteen walks in flight and every source busy.
 
-A fence and a global command are accepted when the engine starts them. A
-fence waits with ready low and a global command waits in the queue. A remote
-command is accepted into the link's inbound register and waits there for its
-start, and that wait counts in its bound. The engine takes inbound remote
+The accept is always the start of the command in the engine. A fence waits
+with ready low, a remote command waits in the link's inbound register, and a
+global command waits in the queue. Counted from the handshake of its address
+flit, which adds its wait in the inbound register, a remote command is also
+acknowledged within 40 cycles (200 for stage ALL), unless the fence
+livelock rule holds its start back. The engine takes inbound remote
 commands first and the local fences and the global queue round-robin among
 themselves. A global command is dequeued only when the link can take it (in
 RUN, with fewer than four outbound commands outstanding), and its flits are
@@ -1005,9 +1008,7 @@ A stream of commands can restart the same walk again and again. A walk that
 has been restarted four times (the restart limit) is protected. The engine
 does not start a command that covers the context of a protected walk until
 that walk has answered its misses. The acknowledge bounds count from the
-start, so they still hold, but the accept of such a command waits. A remote
-command is already accepted when it is held back this way, so its bound
-then counts from its start.
+start, so they still hold, but the accept of such a command waits.
 
 Scrubber sweeps
 ~~~~~~~~~~~~~~~
@@ -1343,13 +1344,14 @@ sender matches each one to its oldest outstanding command.
 
 This block takes the address flit of an inbound command into a
 one-command inbound register, and the engine starts the command from that
-register. The handshake of the address flit is the accept of the remote
-command. While a command is held, ``s_xlink_ready`` is low and no flit of
-any type is taken, so a ``SYNC`` never passes a held command. With the
-engine idle, a command accepted in cycle *t* starts in cycle *t* + 3 and the
-register takes a flit again from cycle *t* + 4. The engine takes inbound
-commands ahead of its other sources, so a held command waits at most for
-the end of the command in progress (and for the fence livelock rule).
+register. The start is the accept of the remote command. While a command is
+held, ``s_xlink_ready`` is low and no flit of any type is taken, so a
+``SYNC`` never passes a held command. ``s_xlink_ready`` is high again in the
+cycle after the start. For example, with the engine idle, an address flit
+handshaken in cycle *t* starts its command in cycle *t* + 3, and the next
+flit can be taken in cycle *t* + 4. The engine takes inbound commands ahead
+of its other sources, so a held command waits only for the end of the
+command in progress, or for the fence livelock rule.
 Inbound commands never wait for outbound ones, so two commands crossing on
 the link cannot deadlock.
 
@@ -1381,16 +1383,17 @@ puts it in DRAIN.
    also moves the side to RUN, because a peer that sends ``SYNC`` has just
    left reset and owes nothing. A ``SYNC_ACK`` that still arrives for that
    ``SYNC`` later is consumed in RUN.
-3. RUN. Commands flow as in Commands and acknowledges. A side that
-   receives ``SYNC`` drops a half-received command, finishes the remote
-   command it is applying and pulses its acknowledge, finishes sending the
+3. RUN. Commands are sent, accepted and acknowledged as in Commands and
+   acknowledges. A side that receives ``SYNC`` drops a half-received
+   command, finishes the remote commands it has accepted and pulses their
+   acknowledges, finishes sending the
    command whose header is already out, and then sends ``SYNC_ACK``. After
    it, the side sends again every command that the peer has not
    acknowledged, oldest first and with its original tag, and then carries
    on with new commands.
 
-A command in the inbound register has been accepted, and a reset of either
-side affects it as follows:
+A reset of either side affects a command in the inbound register as
+follows:
 
 .. list-table::
    :header-rows: 1
@@ -1403,15 +1406,14 @@ side affects it as follows:
        again after the restart, because it is still outstanding there.
    * - The peer
      - Applied and acknowledged as usual, within the remote bound. The
-       peer is in DRAIN or WAIT by then and drops the acknowledge. The
+       peer is in reset, DRAIN or WAIT by then and drops the acknowledge. The
        peer's ``SYNC`` waits on the link until the held command has
        started, and ``SYNC_ACK`` waits for its acknowledge, so the
        acknowledge always reaches the peer before it runs again.
 
-A flit that the peer was still offering when it was reset, a header or an
-address flit that the inbound register had not taken, was never accepted,
-and the peer forgets it. A header without its address flit is dropped when
-the peer's ``SYNC`` arrives.
+A flit that the peer was still offering when it was reset was never
+taken, and the peer forgets it. A header taken without its address flit
+is dropped when the peer's ``SYNC`` arrives.
 
 ``LINK_STATUS[0]`` (synced) reads 1 in RUN. The engine starts a global
 command only in RUN, so a global command never waits for the peer inside the

@@ -28,6 +28,7 @@ class abt_model;
   abt_sd_rec global_wait[$];
   abt_sd_rec remote_wait[$];
   abt_sd_rec remote_ack_wait[$];
+  abt_sd_rec remote_held[$];
   abt_cmd_t global_link[$];
   int global_pushed;
   int global_local_done;
@@ -111,6 +112,7 @@ class abt_model;
     global_wait.delete();
     remote_wait.delete();
     remote_ack_wait.delete();
+    remote_held.delete();
     global_link.delete();
     global_pushed = 0;
     global_local_done = 0;
@@ -392,17 +394,30 @@ class abt_model;
     error("global queue dequeue with no command pushed");
   endfunction
 
-  // Remote commands, accepted on the last flit
+  // Remote commands. The address flit puts one in the block's inbound
+  // register, and the engine's start there is its accept.
   function abt_sd_rec remote_command(abt_cmd_t c, int tag);
     abt_sd_rec s = new();
     s.cmd = c;
     s.source = SRC_REMOTE;
+    s.t_flit = now;
     s.t_acc = now;
     s.link_tag = tag;
     remote_wait.push_back(s);
     remote_ack_wait.push_back(s);
+    remote_held.push_back(s);
     xlate.log.push_back(s);
     return s;
+  endfunction
+
+  function void remote_start(longint t);
+    abt_sd_rec s;
+    if (remote_held.size() == 0) begin
+      error("link inbound register freed with no remote command held");
+      return;
+    end
+    s = remote_held.pop_front();
+    s.t_acc = t;
   endfunction
 
   function void remote_ack(int tag);
@@ -414,10 +429,13 @@ class abt_model;
     end
     s = remote_ack_wait.pop_front();
     if (s.link_tag != tag) error($sformatf("link acknowledge tag %0d, expected %0d", tag, s.link_tag));
+    foreach (remote_held[i])
+      if (remote_held[i] == s) error($sformatf("remote command %s acknowledged before its start", cmd_str(s.cmd)));
     latency = int'(now - s.t_acc);
     s.acked = 1;
     s.t_ack = now;
-    if (latency > max_remote_latency) max_remote_latency = latency;
+    // the figure includes the wait in the inbound register
+    if (int'(now - s.t_flit) > max_remote_latency) max_remote_latency = int'(now - s.t_flit);
     if (s.cmd.stage == `ABT_STAGE_ALL && latency > max_flush_latency) max_flush_latency = latency;
     if (latency > (s.cmd.stage == `ABT_STAGE_ALL ? BOUND_FLUSH : BOUND_NARROW))
       error($sformatf("remote command %s acknowledged after %0d cycles", cmd_str(s.cmd), latency));

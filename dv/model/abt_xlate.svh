@@ -20,6 +20,7 @@ class abt_sd_rec;
   bit acked;
   bit dequeued;
   int link_tag;
+  longint t_flit;
 endclass
 
 class abt_xlate;

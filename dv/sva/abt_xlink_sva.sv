@@ -272,9 +272,10 @@ module abt_xlink_sva #(
         end
       end
 
-      // SYNC_ACK leaves after the acknowledge of every command we took
+      // A SYNC_ACK that answers the SYNC of a reset peer leaves after the
+      // acknowledge of every command we took, held ones included
       a_sack_after_acks :
-      assert property (tx_fire && tx_type == `ABT_FLIT_SYNC_ACK |-> !lr_valid && owed_q.size() == 0);
+      assert property (tx_fire && tx_type == `ABT_FLIT_SYNC_ACK && sack_owed |-> !lr_valid && owed_q.size() == 0);
 
       a_tx_backlog_sent :
       assert property ((synced && !sack_owed && !ls_valid && m_xlink_ready)

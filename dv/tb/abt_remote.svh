@@ -51,6 +51,7 @@ class abt_remote;
   int link_acked;
   int link_received;
   int block_outstanding;
+  bit block_holds;
 
   // What this side knows of the block's phase
   bit block_run;
@@ -158,6 +159,7 @@ class abt_remote;
     block_sync_seen = 0;
     first_flit_after_reset = -1;
     model.link_synced = 0;
+    block_holds = 0;
     expect_tag = 0;
     foreach (owed[i]) owed[i].counts = 0;
   endfunction
@@ -259,6 +261,13 @@ class abt_remote;
       return;
     end
 
+    // The block's inbound register is free again in the cycle after the
+    // engine starts the command it held
+    if (block_holds && vif.rx_ready) begin
+      model.remote_start(now - 1);
+      block_holds = 0;
+    end
+
     // The block holds a flit it offered across our reset
     if (now == reset_over) begin
       if (vif.tx_valid) first_cycle_offers++;
@@ -279,6 +288,7 @@ class abt_remote;
             sent_t s = unacked[0];
             foreach (unacked[i]) if (address_flit(unacked[i].cmd) == tx_flit) s = unacked[i];
             void'(model.remote_command(s.cmd, s.tag));
+            block_holds = 1;
             sent_count++;
           end
         end
