@@ -332,6 +332,13 @@ module xlink_formal (
           assert (!fresh_fire || (lr_seq - g_check[P].acked_reg) < peer_waiting);
           // the held command never changes, and no flit passes it
           assert (!lr_valid[g] || !s_ready[g]);
+          // Helpers on the inbound register: a held command belongs to RUN,
+          // and it is the peer's next command unless the peer was reset
+          // since, which keeps the peer out of RUN until it is acknowledged
+          assert (!lr_valid[g] || (synced[g] && !g_side[g].link.g_link.rx_half_reg));
+          assert (!lr_valid[g] || stale_reg || lr_seq == expect_seq);
+          assert (!lr_valid[g] || stale_reg || (lr_seq - g_check[P].acked_reg) < peer_waiting);
+          assert (!lr_valid[g] || !stale_reg || !synced[P]);
         end
         if (past_valid && rst_n[g]) begin
           // at most four outstanding, and each acknowledge is of the oldest
