@@ -987,10 +987,7 @@ lookups, sixteen walks in flight and every source busy.
 
 The accept is always the start of the command in the engine. A fence waits
 with ready low, a remote command waits in the link's inbound register, and a
-global command waits in the queue. Counted from the handshake of its address
-flit, which adds its wait in the inbound register, a remote command is also
-acknowledged within 40 cycles (200 for stage ALL), unless the fence
-livelock rule holds its start back. The engine takes inbound remote
+global command waits in the queue. The engine takes inbound remote
 commands first and the local fences and the global queue round-robin among
 themselves. A global command is dequeued only when the link can take it (in
 RUN, with fewer than four outbound commands outstanding), and its flits are

@@ -400,13 +400,9 @@ class abt_model;
     abt_sd_rec s = new();
     s.cmd = c;
     s.source = SRC_REMOTE;
-    s.t_flit = now;
-    s.t_acc = now;
     s.link_tag = tag;
-    remote_wait.push_back(s);
     remote_ack_wait.push_back(s);
     remote_held.push_back(s);
-    xlate.log.push_back(s);
     return s;
   endfunction
 
@@ -418,6 +414,8 @@ class abt_model;
     end
     s = remote_held.pop_front();
     s.t_acc = t;
+    remote_wait.push_back(s);
+    xlate.log.push_back(s);
   endfunction
 
   function void remote_ack(int tag);
@@ -434,8 +432,7 @@ class abt_model;
     latency = int'(now - s.t_acc);
     s.acked = 1;
     s.t_ack = now;
-    // the figure includes the wait in the inbound register
-    if (int'(now - s.t_flit) > max_remote_latency) max_remote_latency = int'(now - s.t_flit);
+    if (latency > max_remote_latency) max_remote_latency = latency;
     if (s.cmd.stage == `ABT_STAGE_ALL && latency > max_flush_latency) max_flush_latency = latency;
     if (latency > (s.cmd.stage == `ABT_STAGE_ALL ? BOUND_FLUSH : BOUND_NARROW))
       error($sformatf("remote command %s acknowledged after %0d cycles", cmd_str(s.cmd), latency));

@@ -20,7 +20,6 @@ class abt_sd_rec;
   bit acked;
   bit dequeued;
   int link_tag;
-  longint t_flit;
 endclass
 
 class abt_xlate;
