@@ -126,7 +126,7 @@ None of the items below is a known data corruption or hang of the block.
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds the planted faults that show at step 17 (a tag never retired) and step 23 (a probe that never clears). A sweep that never clears shows only at step 29, after the tag is freed and handed out again, and that path is left to the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag. In simulation the concurrent checker `abt_nostale_sva` and the slice assertion `a_scrub_clears` catch it. The tag-life invariants have no simulation twin yet. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | open item | pipeline model time | The Murphi pipeline model takes 440 to 461 s on two threads on a loaded machine (`make model`), past the five-minute limit, after request IDs became a scalarset and idle fields were cut (Aberlour-TLB formal models, Pipeline model). Further cuts are listed there and have not been made. |
-| open item | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The interface specification (Cross-cluster link, Restart and Reset) says what a reset of either side does to a held command, and the link checkers again require an offered command to stay until the engine takes it. With the register, `make formal-xlink.both` passes (abc pdr, 991 s CPU), as do `xlink.safety` (1,234 s CPU), `xlink.reset` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. `tb-random_remote_resets`, `tb-reset_in_traffic` and the build without the link have not been run to the end on this tree, and `tb-reset_during_sync` fails (below). |
+| open item | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The interface specification (Cross-cluster link, Restart and Reset) says what a reset of either side does to a held command, and the link checkers again require an offered command to stay until the engine takes it. With the register, `make formal-xlink.both` passes (abc pdr, 991 s CPU), as do `xlink.safety` (1,234 s CPU), `xlink.reset` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. `tb-random_remote_resets` and the build without the link have not been run to the end on this tree, and `tb-reset_during_sync` fails (below). |
 | failing test | `tb-reset_during_sync` | The remote cluster model finds the tag of an inbound command by comparing the address flit with its outstanding commands, so two outstanding commands with the same address give the reference model the wrong tag, and it then reports a correct acknowledge as out of order. The inbound register lets the next command follow sooner, which made this happen at cycle 11,968. The model should take the tag from the header flit it sent. |
 | verification limit | engine start window | The engine now adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof still leaves out tags that were FREE in the cycle before the start, and a version that covers them relies on an assumption about the tag map that is not proved, so it is not committed. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
