@@ -58,8 +58,9 @@ means one field of *W* bits per core.
 Every output is driven from flops through at most a shallow decode and the
 reset gate, and depends on no input of the same cycle other than ``rst_n``.
 The exceptions are the ready outputs (``s_core_req_ready``,
-``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_xlink_ready``
-and ``m_axi_rready``), which may depend on inputs of the same cycle. No valid
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and
+``m_axi_rready``), which may depend on inputs of the same cycle.
+``s_xlink_ready`` comes from a flop and the reset gate only. No valid
 input may depend on a ready output. The L1 invalidation outputs are decoded
 from the shootdown engine's state and ``irq`` is an AND-OR of the interrupt
 status and enable flops. The output delays of the synthesis constraints
@@ -971,7 +972,8 @@ Acknowledge bounds
      - Fence handshake on ``s_core_req``
      - FENCE response valid on ``m_core_rsp``
    * - Remote command
-     - Handshake of its address flit on ``s_xlink``
+     - Start by the engine from the link's inbound register, the cycle
+       before ``s_xlink_ready`` returns high after its address flit
      - ``m_xlink_ack_valid`` pulse with its tag
    * - Global command
      - Dequeue from the command queue by the engine (counted by
@@ -984,8 +986,8 @@ within 40 cycles of its accept. Both bounds hold with all eight cores issuing
 lookups, sixteen walks in flight and every source busy.
 
 The accept is always the start of the command in the engine. A fence waits
-with ready low, a remote command waits with its address flit not accepted,
-and a global command waits in the queue. The engine takes inbound remote
+with ready low, a remote command waits in the link's inbound register, and a
+global command waits in the queue. The engine takes inbound remote
 commands first and the local fences and the global queue round-robin among
 themselves. A global command is dequeued only when the link can take it (in
 RUN, with fewer than four outbound commands outstanding), and its flits are
@@ -1337,10 +1339,18 @@ engine and answers with a one-cycle acknowledge pulse carrying the command's
 tag. Acknowledges come back in the order the commands were sent, so the
 sender matches each one to its oldest outstanding command.
 
-This block accepts the address flit of an inbound command only in the cycle
-its engine starts the command, so that handshake is the accept of the remote
-command. The header flit is accepted earlier. Inbound commands never wait for
-outbound ones, so two commands crossing on the link cannot deadlock.
+This block takes the address flit of an inbound command into a
+one-command inbound register, and the engine starts the command from that
+register. The start is the accept of the remote command. While a command is
+held, ``s_xlink_ready`` is low and no flit of any type is taken, so a
+``SYNC`` never passes a held command. ``s_xlink_ready`` is high again in the
+cycle after the start. For example, with the engine idle, an address flit
+handshaken in cycle *t* starts its command in cycle *t* + 3, and the next
+flit can be taken in cycle *t* + 4. The engine takes inbound commands ahead
+of its other sources, so a held command waits only for the end of the
+command in progress, or for the fence livelock rule.
+Inbound commands never wait for outbound ones, so two commands crossing on
+the link cannot deadlock.
 
 The acknowledge wires must be no slower than the flit wires. An acknowledge
 pulsed in a cycle reaches the peer no later than a flit that this side hands
@@ -1370,16 +1380,37 @@ puts it in DRAIN.
    also moves the side to RUN, because a peer that sends ``SYNC`` has just
    left reset and owes nothing. A ``SYNC_ACK`` that still arrives for that
    ``SYNC`` later is consumed in RUN.
-3. RUN. A command is accepted when the engine takes it, and its address
-   flit is held on the link until then. A peer that is reset drops the flit
-   it was offering, so a command that was waiting for the engine leaves
-   without an acknowledge, and the engine picks another source. A side
-   that receives ``SYNC`` drops a half-received command,
-   finishes the remote command it is applying and pulses its acknowledge,
-   finishes sending the command whose header is already out, and then sends
-   ``SYNC_ACK``. After it, the side sends again every command that the peer
-   has not acknowledged, oldest first and with its original tag, and then
-   carries on with new commands.
+3. RUN. Commands are sent, accepted and acknowledged as in Commands and
+   acknowledges. A side that receives ``SYNC`` drops a half-received
+   command, finishes the remote commands it has accepted and pulses their
+   acknowledges, finishes sending the
+   command whose header is already out, and then sends ``SYNC_ACK``. After
+   it, the side sends again every command that the peer has not
+   acknowledged, oldest first and with its original tag, and then carries
+   on with new commands.
+
+A reset of either side affects a command in the inbound register as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Reset
+     - Held command
+   * - This block
+     - Lost with the register, and never acknowledged. The peer sends it
+       again after the restart, because it is still outstanding there.
+   * - The peer
+     - Applied and acknowledged as usual, within the remote bound. The
+       peer is in reset, DRAIN or WAIT by then and drops the acknowledge. The
+       peer's ``SYNC`` waits on the link until the held command has
+       started, and ``SYNC_ACK`` waits for its acknowledge, so the
+       acknowledge always reaches the peer before it runs again.
+
+A flit that the peer was still offering when it was reset was never
+taken, and the peer forgets it. A header taken without its address flit
+is dropped when the peer's ``SYNC`` arrives.
 
 ``LINK_STATUS[0]`` (synced) reads 1 in RUN. The engine starts a global
 command only in RUN, so a global command never waits for the peer inside the
@@ -1483,7 +1514,8 @@ Reset
 Reset clears every valid bit of the TLB, both walk caches, every local tag,
 the miss table, every walk, the invalidation engine, the command queue (queued
 commands are lost), the shadows, the fault records, every register to its
-reset value, and the link state. During reset no port accepts a transfer.
+reset value, and the link state (a remote command in the inbound register is
+lost, and the remote cluster sends it again, see Restart). During reset no port accepts a transfer.
 Every ready output and every valid output is low, and ``irq`` is low. In the
 first cycle after reset every port can accept: a lookup (answered locally,
 because the shadows are Bare), a context write, an AXI4-Lite read or write,

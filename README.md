@@ -125,7 +125,8 @@ None of the items below is a known data corruption or hang of the block.
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). With the testbench classes compiled in groups, M14 and M31 built in 64 s and 67 s of CPU, with 245 of their 250 compiles served (`make mutants-ci` with `MUTANT_FILTER`, pinned to two CPUs of a loaded machine). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
-| open item | link inbound command | An inbound remote command is offered to the engine straight from the link's address flit, so the block input reaches the engine's start cycle, and a reset of the remote cluster can withdraw a command that waits for the engine. The engine then picks another source, which the interface specification (Cross-cluster link, Restart) now states, and the link checkers allow only that withdrawal. A one-command inbound buffer in `abt_xlink` that takes the block input off the engine's path was tried and is not merged: its link proof (`xlink.both`) did not close and two top-level tests had not passed on it. |
+| open item | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The interface specification (Cross-cluster link, Restart and Reset) says what a reset of either side does to a held command, and the link checkers again require an offered command to stay until the engine takes it. With the register, `make formal-xlink.both` passes (abc pdr, 991 s CPU), as do `xlink.safety` (1,234 s CPU), `xlink.reset` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. `tb-random_remote_resets` and the build without the link have not been run to the end on this tree, and `tb-reset_during_sync` fails (below). |
+| failing test | `tb-reset_during_sync` | The remote cluster model finds the tag of an inbound command by comparing the address flit with its outstanding commands, so two outstanding commands with the same address give the reference model the wrong tag, and it then reports a correct acknowledge as out of order. The inbound register lets the next command follow sooner, which made this happen at cycle 11,968. The model should take the tag from the header flit it sent. |
 | verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
