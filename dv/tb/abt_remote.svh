@@ -36,6 +36,7 @@ class abt_remote;
   bit tx_busy;
   bit [63:0] tx_flit;
   bit hdr_out;
+  bit [1:0] hdr_tag;
   int tx_gap_pct = 30;
   int next_tag;
 
@@ -281,12 +282,18 @@ class abt_remote;
       if (first_flit_after_reset < 0) first_flit_after_reset = now;
       if (trace) $display("[%0d] link in  %h%s", now, tx_flit, block_run ? "" : " (block not running)");
       case (tx_flit[63:61])
-        `ABT_FLIT_CMD_HDR: hdr_out = 1;
+        `ABT_FLIT_CMD_HDR: begin
+          hdr_out = 1;
+          hdr_tag = tx_flit[60:59];
+        end
         `ABT_FLIT_CMD_ADDR: begin
           hdr_out = 0;
           if (block_run) begin
             sent_t s = unacked[0];
-            foreach (unacked[i]) if (address_flit(unacked[i].cmd) == tx_flit) s = unacked[i];
+            // Two outstanding commands can share an address, so the tag of
+            // the header taken just before picks the command
+            foreach (unacked[i])
+              if (address_flit(unacked[i].cmd) == tx_flit && unacked[i].tag[1:0] == hdr_tag) s = unacked[i];
             void'(model.remote_command(s.cmd, s.tag));
             block_holds = 1;
             sent_count++;
