@@ -973,7 +973,8 @@ Acknowledge bounds
      - FENCE response valid on ``m_core_rsp``
    * - Remote command
      - Start by the engine from the link's inbound register, the cycle
-       before ``s_xlink_ready`` returns high after its address flit
+       before ``s_xlink_ready`` returns high after its address flit. A
+       command lost to a reset of this block has no start and no accept
      - ``m_xlink_ack_valid`` pulse with its tag
    * - Global command
      - Dequeue from the command queue by the engine (counted by
@@ -1371,7 +1372,10 @@ puts it in DRAIN.
    reset, so nothing from before the reset is left on the wires when it
    ends. This rests on the peer answering a ``SYNC``, and acknowledging
    every command it has fully received, within 1,024 cycles (this block
-   needs about 300). Acknowledge wires must be no slower than flit wires,
+   needs about 300). The exception is a command held in this block's
+   inbound register while the fence livelock rule holds its start back. Its
+   acknowledge can come after the peer's drain, and the peer then drops it
+   in WAIT, before this block's ``SYNC_ACK``, which waits for it. Acknowledge wires must be no slower than flit wires,
    and an acknowledge and a flit seen in one cycle are taken acknowledge
    first.
 2. WAIT. The side sends ``SYNC`` and waits. It drops command flits and
