@@ -553,9 +553,11 @@ Cross-cluster link
 ``abt_xlink`` turns outbound global commands into header and address flits,
 tracks up to four outstanding tags, and matches in-order acknowledges
 (``ls_acked``). Inbound flits are assembled into a command record for the
-engine (``lr_*``). The address flit is handshaken only in the cycle the engine
-starts the command, so that handshake is the accept of the command. The
-engine's completion becomes the acknowledge pulse on ``m_xlink_ack``.
+engine (``lr_*``). The address flit completes the record in a one-command
+inbound register, and the engine starts the command from there, so no link
+input reaches the engine's start decision. While a command is held the link
+takes no flit. The engine's start is the accept of the command, and its
+completion becomes the acknowledge pulse on ``m_xlink_ack``.
 
 The link restarts after either side's reset with the ``SYNC`` exchange
 specified in the interface specification. Its message-level Murphi model is

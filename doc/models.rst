@@ -173,8 +173,13 @@ without either wait, because the drain already empties the peer. We kept
 both, since they cost nothing and keep every header next to its address
 flit.
 
-The address flit of a remote command is taken in the cycle the engine starts
-the command. The model treats the two as one step.
+A side that has received a command's address flit takes no flit until its
+engine starts the command (the FULL receive state). This is the inbound
+register of ``abt_xlink``, and the model keeps the held command through a
+reset of its sender. The model does not let this side's engine hold a
+command back for the fence livelock rule, so an acknowledge that arrives
+after the sender's drain is not explored. The interface specification
+(Restart) states that the sender drops it in WAIT.
 
 Counterexamples
 ~~~~~~~~~~~~~~~

@@ -263,13 +263,14 @@ split_cycle abt_ltag_map {rv_ltag*} abt_core_port {rv_ltag*} 1700 200
 
 # Command sources handshake with the engine in the same cycle. Fences come
 # from the core ports (block input at 600 ps, ready back out as a block
-# output). Remote commands come from the link's inbound register, and their
-# ready only reaches flops there, as the link's global command valid does.
+# output). Remote commands come from the link's inbound register behind the
+# reset gate, so they are due shortly after the reset input, and their ready
+# only reaches flops in the link.
 split_cycle abt_core_port {fn_valid} abt_shootdown {fn_valid*} 800 230
 split_cycle abt_shootdown {fn_ready*} abt_core_port {fn_ready} 1400 230
 split_cycle abt_cmd_regs {gq_valid} abt_shootdown {gq_valid} 350 220
 split_cycle abt_shootdown {gq_ready} abt_cmd_regs {gq_ready} 1400 220
-split_cycle abt_xlink {lr_valid} abt_shootdown {lr_valid} 350 160
+split_cycle abt_xlink {lr_valid} abt_shootdown {lr_valid} 700 160
 split_cycle abt_shootdown {lr_ready} abt_xlink {lr_ready} 1800 160
 split_cycle abt_shootdown {ls_valid} abt_xlink {ls_valid} 1800 160
 split_cycle abt_xlink {ls_ready} abt_shootdown {ls_ready} 400 160

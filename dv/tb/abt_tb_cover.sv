@@ -10,9 +10,11 @@ module abt_tb_cover (
   logic probe_hit;
   logic [HISTORY-1:0] start_history;
 
-  // Engine starts: fence handshake, global dequeue, inbound address flit
+  // Engine starts: fence handshake, global dequeue. A remote command starts
+  // from the link's inbound register, which the ports show only a cycle
+  // later, so it is left out.
   always_comb begin
-    start = tbif.gq_fire || tbif.rx_valid && tbif.rx_ready && tbif.rx_data[63:61] == `ABT_FLIT_CMD_ADDR;
+    start = tbif.gq_fire;
     for (int c = 0; c < `ABT_NCORE; c++)
       if (tbif.req_valid[c] && tbif.req_ready[c] && tbif.req_op[c] == `ABT_OP_FENCE) start = 1'b1;
   end
