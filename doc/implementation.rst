@@ -679,7 +679,11 @@ module that Verilator writes for each library, so the inlining step sees the
 cells of one unit at a time. The flow names each uniquified module after its
 instance path (``\abt_slice$abt_top.g_slice[3].u_slice``), which cannot name
 a C++ class, so the script first renames each one to a plain identifier
-(``abt_slice_abt_top_g_slice_3__u_slice``). Verilator's own hierarchical
+(``abt_slice_abt_top_g_slice_3__u_slice``). The flow also splits every
+internal bus of ``abt_top`` into single bits (``\ws_ctx[0]``), while the
+testbench follows the walks in flight through a few of those buses
+(``dut.ws_ctx``), so the script puts each bus whose bits are all left
+together again under its own name. Verilator's own hierarchical
 mode (``--hierarchical`` with a ``hier_block`` line for each unit module)
 makes the same split, and we tried it first, but it verilates every block
 with the testbench's options and sources, and Verilator refuses a block
@@ -688,15 +692,26 @@ library that sees ``--timing`` and the testbench's delays.
 ``make gate-units`` runs the same test with unit netlists in place of their
 RTL. ``GATE_UNIT_NETLISTS`` names the netlist files, each holding one module
 named as in the RTL, such as the result of the flow's ``synth`` step with
-``ABT_UNIT`` set. Every unit without a netlist stays RTL. One core port
-netlist stands in for all eight core ports, which are the same module. The
-slices cannot be checked this way, because their eight netlists differ in
-``SLICE_ID``.
+``ABT_UNIT`` set, which ``make sta-<unit>`` leaves under
+``$(BUILD)/synth-unit``. That target synthesizes the miss table and the slice
+at the reduced sizes of their layouts, which the testbench cannot take, so
+for a full-size netlist we give ``VERILOG_DEFINES="-D ABT_FAKERAM"`` on the
+command line, which drops the size defines of ``syn/config.mk``. Every unit
+without a netlist stays RTL. One core port
+netlist stands in for all eight core ports, which are the same module. A
+slice netlist holds one ``SLICE_ID`` (0 unless ``SYNTH_SLANG_ARGS`` sets
+another), so ``GATE_SLICE_ID`` must name it. The build then puts a small
+module in front of the slices that takes the netlist for that slice and the
+RTL for the other seven, and it fails on a slice netlist without
+``GATE_SLICE_ID``.
 
 The table gives every gate-level run so far. Times are wall times on an
 8-core machine that was fully loaded with other jobs, and memory is the peak
 of the largest single process. Tree 4789e4e is the one before the engine's
-start-cycle compare, and d065142 is this RTL.
+start-cycle compare, d065142 the one before the slice input registers, and
+db93658 is this RTL. From d065142 to db93658 the RTL of ``abt_xlink``,
+``abt_scrubber``, ``abt_pte_port``, ``abt_cmd_regs`` and
+``abt_walk_cache_vs`` did not change.
 
 .. list-table::
    :header-rows: 1
@@ -740,19 +755,50 @@ start-cycle compare, and d065142 is this RTL.
      - pass
      - 17 min
      - 2.2 GB
+   * - ``make gate-units``
+     - flow ``synth`` on db93658 of ``abt_walker`` alone, 41,712 cells
+     - pass
+     - 12 min
+     - 0.72 GB
+   * - ``make gate-units``
+     - the same of ``abt_walk_cache_g``, 42,197 cells
+     - pass
+     - 22 min
+     - 3.6 GB
+   * - ``make gate-units``
+     - the same of ``abt_miss_table`` at full size, 115,209 cells
+     - pass
+     - 17 min
+     - 3.9 GB
+   * - ``make gate-units``
+     - the same of ``abt_core_port``, ``abt_ltag_map``, ``abt_shootdown``
+       and ``abt_xbar``
+     - pass
+     - 10 min
+     - 1.8 GB
+   * - ``make gate-units``
+     - the same of ``abt_slice`` at full size with ``SLICE_ID`` 0, 51,796
+       cells, in place of slice 0
+     - pass
+     - 8 min
+     - 0.96 GB
 
 To make sure that the netlist in place is the one that runs, we also ran
 ``make gate-units`` on a copy of the ``abt_core_port`` netlist with one
 deliberate test fault: the AND gate behind ``m_rsp_valid`` was made an OR
 gate. The copy was not kept. ``tb-smoke`` failed on it with responses in
 reset (54,996 model errors), and it passed on the netlist as synthesized.
+We did the same with the netlist of slice 0, in which the OA21 gate that
+drives ``res_hit`` was made an AO21 gate, and ``tb-smoke`` failed with six
+false hits, which also shows that the test reaches slice 0.
 
-No netlist of ``abt_slice``, ``abt_miss_table``, ``abt_walker`` or
-``abt_walk_cache_g`` has been through a Verilator test yet. The slices need
-the whole netlist, and the flow runs of the other three were stopped before
-they finished, for lack of time. The peak memory of a unit run comes from
-compiling the largest unit library, so a whole netlist with three jobs at a
-time may need several times that.
+With the runs on db93658, every unit has passed ``tb-smoke`` as a netlist of
+this RTL, or of d065142 where its RTL has not changed since, except slices 1
+to 7, whose netlists differ from that of slice 0 only in ``SLICE_ID``. The
+peak memory of a unit run comes from compiling the largest unit library
+(``abt_miss_table`` and ``abt_walk_cache_g`` take about 4 GB each at
+``-O0``), so a whole netlist with three jobs at a time may need three times
+that.
 
 Results
 -------

@@ -27,6 +27,24 @@ awk -v dir="$dir/modules" '/^module / { name = $2; sub(/\(.*/, "", name); out = 
   /^endmodule/ { close(out); out = "" }' "$dir/netlist.v"
 if [ -f "$dir/modules/abt_top.v" ]; then
   cp "$dir/modules/abt_top.v" "$dir/top.v"
+
+  # The flow splits every internal bus of abt_top into bits (\ws_ctx[0]),
+  # and the testbench reads a few of them whole (dut.ws_ctx), so each bus
+  # whose bits are all left is put together again under its own name.
+  perl -0pi -e '
+    my (%bits, %declared);
+    $declared{$1} = 1 while /^\s*(?:wire|input|output|inout)\s+(?:\[[^\]]*\]\s*)?(\w+)\s*;/mg;
+    $bits{$1}{$2} = 1 while /^\s*wire \\(\w+)\[(\d+)\] ;/mg;
+    my $buses = "";
+    for my $name (sort keys %bits) {
+      my $width = keys %{$bits{$name}};
+      next if $declared{$name} || grep { !$bits{$name}{$_} } 0 .. $width - 1;
+      $buses .= "  wire [" . ($width - 1) . ":0] $name = {" .
+        join(", ", map { "\\" . $name . "[$_] " } reverse 0 .. $width - 1) . "};\n";
+    }
+    s/^endmodule/${buses}endmodule/m;
+  ' "$dir/top.v"
+
   awk '$1 ~ /^abt_[a-z_]+_abt_top_/ { print $1 }' "$dir/top.v" | sort -u > "$dir/blocks.txt"
 else
   : > "$dir/top.v"
@@ -50,3 +68,24 @@ build() {
 export -f build
 export dir
 xargs -P "$jobs" -I {} bash -c 'build {} "$@"' _ "$@" < "$dir/blocks.txt"
+
+# A slice netlist holds one SLICE_ID, so it takes the place of that slice
+# alone (GATE_SLICE_ID) behind a small module that keeps the other slices RTL.
+rm -f "$dir/abt_slice_rtl.v"
+if grep -qx abt_slice "$dir/blocks.txt"; then
+  test -n "${GATE_SLICE_ID:-}" || { echo "build_blocks: a slice netlist needs GATE_SLICE_ID"; exit 1; }
+  wrapper=$dir/abt_slice/abt_slice.sv
+  sed -i 's/^module abt_slice (/module abt_slice_gate (/; s/-module "abt_slice"/-module "abt_slice_gate"/' "$wrapper"
+  sed 's/^module abt_slice #(/module abt_slice_rtl #(/' rtl/abt_slice.v > "$dir/abt_slice_rtl.v"
+  {
+    echo "module abt_slice #(parameter SLICE_ID = 0) ("
+    sed -n '/^module abt_slice_gate (/,/^ *);/{//!p}' "$wrapper"
+    echo ");"
+    echo "  if (SLICE_ID == $GATE_SLICE_ID) begin : g_gate"
+    echo "    abt_slice_gate u_slice (.*);"
+    echo "  end else begin : g_rtl"
+    echo "    abt_slice_rtl #(.SLICE_ID(SLICE_ID)) u_slice (.*);"
+    echo "  end"
+    echo "endmodule"
+  } >> "$wrapper"
+fi

@@ -33,8 +33,10 @@ GATE_MODELS = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELLS)/*RVT*.v
   dv/gate/abt_gate_cells.v dv/models/fakeram7_128x64.v
 GATE_VFLAGS = $(TB_VFLAGS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND -GGSTAGE_EN=1 -GXLINK_EN=1
 
-# Unit netlists, each one module named as in the RTL, for make gate-units
+# Unit netlists, each one module named as in the RTL, for make gate-units,
+# and the SLICE_ID that a slice netlist was synthesized with
 GATE_UNIT_NETLISTS ?=
+GATE_SLICE_ID ?=
 
 # dir, netlists. The RTL of every unit that the netlists do not hold stays
 # in the build, so a whole netlist leaves none. The list of netlists is kept
@@ -42,15 +44,16 @@ GATE_UNIT_NETLISTS ?=
 define gate_tb
 $(1)/netlists.txt: FORCE
 	@mkdir -p $$(@D)
-	@echo '$(2)' | cmp -s - $$@ || echo '$(2)' > $$@
+	@echo '$(2) $(GATE_SLICE_ID)' | cmp -s - $$@ || echo '$(2) $(GATE_SLICE_ID)' > $$@
 
 $(1)/Vabt_tb: $(1)/netlists.txt $(2) $(TB_DEPS) $(GATE_MODELS) dv/gate/build_blocks.sh
 	@test -n "$(2)" || { echo "gate: no netlist given"; exit 1; }
 	@mkdir -p $$(@D)
-	bash dv/gate/build_blocks.sh $(abspath $(1))/blocks $(GATE_JOBS) $(2) -- $(GATE_MODELS)
+	GATE_SLICE_ID=$(GATE_SLICE_ID) bash dv/gate/build_blocks.sh $(abspath $(1))/blocks $(GATE_JOBS) $(2) -- $(GATE_MODELS)
 	$(VERILATOR) $(GATE_VFLAGS) --Mdir $(1) -o Vabt_tb $(GATE_MODELS) $(1)/blocks/top.v \
 	  $$$$(test -s $(1)/blocks/top.v || for f in $(TB_RTL); do \
 	    grep -qx "$$$$(basename $$$$f .v)" $(1)/blocks/blocks.txt || echo $$$$f; done) \
+	  $$$$(ls $(1)/blocks/abt_slice_rtl.v 2>/dev/null) \
 	  $$$$(sed 's|.*|$(abspath $(1))/blocks/&/&.sv $(abspath $(1))/blocks/&/lib&.a|' $(1)/blocks/blocks.txt) \
 	  $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c > $(1)/build.log 2>&1 || { tail -n 40 $(1)/build.log; exit 1; }
 	+$$(VL_MAKE) -j $(GATE_JOBS) -C $(1) -f Vabt_tb.mk Vabt_tb >> $(1)/build.log 2>&1 || \

@@ -50,7 +50,7 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 | `make pnr` | Place and route unit by unit with the OpenROAD flow (outside CI), each unit from `syn/config.mk` and `syn/constraint.sdc`, checked by `syn/pnr_check.py` (`make pnr-<unit>` for one unit, `make pnr-check` for the table) |
 | `make gate-reset` | Reset from X in Icarus on the `make synth` netlist, failing on any unknown control output |
 | `make gate-test` | One top-level test (`tb-smoke` by default) in Verilator on the `make synth` netlist, each unit module compiled as a library of its own |
-| `make gate-units` | The same test with the unit netlists in `GATE_UNIT_NETLISTS` in place of their RTL |
+| `make gate-units` | The same test with the unit netlists in `GATE_UNIT_NETLISTS` in place of their RTL (a slice netlist stands in for the slice that `GATE_SLICE_ID` names) |
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Each step of `make ci` runs under its own time limit and prints its wall and CPU time. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
 
@@ -103,7 +103,7 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 | Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data | `make synth` |
 | Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (6.4 minutes, 7.4 GB) | `make gate-reset` |
 | `tb-smoke` in Verilator on the netlist | pass | not passed: Verilator was stopped after 38 minutes (7.0 GB) in one piece, and the build from unit libraries has not been run on a whole netlist (see Known issues) | `make gate-test` |
-| `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone (d065142) in place of their RTL | pass | pass with `abt_xlink`, `abt_scrubber`, `abt_core_port`, `abt_xbar`, `abt_shootdown`, `abt_pte_port`, `abt_cmd_regs`, `abt_ltag_map` and `abt_walk_cache_vs`, in three runs of 17 to 33 minutes, at most 2.2 GB. A copy of the core port netlist with one planted fault fails the test | `make gate-units` |
+| `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on this tree (db93658) with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown`, `abt_xbar` and slice 0 (`abt_slice` with `SLICE_ID` 0, the other slices RTL), in five runs of 8 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142, and their RTL has not changed since. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
