@@ -734,9 +734,16 @@ db93658 is this RTL. From d065142 to db93658 the RTL of ``abt_xlink``,
        written any C++
      - 38 min
      - 7.0 GB
+   * - ``make gate-reset``
+     - ``make synth`` on db93658, 740,647 cells
+     - pass: every control output known in reset and in 16 idle cycles,
+       15 payload outputs X
+     - 4.9 min
+     - 7.5 GB
    * - ``make gate-test``
-     - ``make synth`` on d065142, split into unit libraries
-     - not run, because that ``make synth`` had not finished
+     - ``make synth`` on db93658, split into unit libraries
+     - not run: the netlist was written only after 2 hours 37 minutes of
+       synthesis, and no time was left to run it
      -
      -
    * - ``make gate-units``
@@ -782,6 +789,18 @@ db93658 is this RTL. From d065142 to db93658 the RTL of ``abt_xlink``,
      - pass
      - 8 min
      - 0.96 GB
+   * - ``make gate-units``
+     - the same with ``SLICE_ID`` 7 (``SYNTH_SLANG_ARGS`` with
+       ``-G SLICE_ID=7``), in place of slice 7
+     - pass
+     - 8 min
+     - 0.96 GB
+   * - ``make gate-units``
+     - the same with ``SLICE_ID`` 1 to 6, one run for each, every netlist in
+       place of its own slice
+     - pass
+     - 5 to 7 min each
+     - 0.98 GB
 
 To make sure that the netlist in place is the one that runs, we also ran
 ``make gate-units`` on a copy of the ``abt_core_port`` netlist with one
@@ -792,13 +811,20 @@ We did the same with the netlist of slice 0, in which the OA21 gate that
 drives ``res_hit`` was made an AO21 gate, and ``tb-smoke`` failed with six
 false hits, which also shows that the test reaches slice 0.
 
-With the runs on db93658, every unit has passed ``tb-smoke`` as a netlist of
-this RTL, or of d065142 where its RTL has not changed since, except slices 1
-to 7, whose netlists differ from that of slice 0 only in ``SLICE_ID``. The
-peak memory of a unit run comes from compiling the largest unit library
-(``abt_miss_table`` and ``abt_walk_cache_g`` take about 4 GB each at
-``-O0``), so a whole netlist with three jobs at a time may need three times
-that.
+On the db93658 netlist we ran only the first step of
+``dv/gate/build_blocks.sh``. It found 24 unit modules (``abt_pte_port``,
+``abt_scrubber`` and ``abt_xlink`` fall below the 2,000-cell limit and sit in
+``abt_top``) and put 175 buses together again, ``ws_ctx`` and ``wd_ctx``
+among them.
+
+With the runs on db93658, every unit module has passed ``tb-smoke`` as a
+netlist of this RTL, or of d065142 where its RTL has not changed since, and
+each slice with its own ``SLICE_ID``. A run of the whole netlist is still
+missing. It would also check the glue logic that the flow leaves in
+``abt_top`` itself and the unit netlists working together. The peak memory of
+a unit run comes from compiling the largest unit library (``abt_miss_table``
+and ``abt_walk_cache_g`` take about 4 GB each at ``-O0``), so a whole
+netlist with three jobs at a time may need three times that.
 
 Results
 -------

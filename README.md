@@ -92,18 +92,18 @@ Top-level figures come from the default build against the memory model with 150-
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 3,626 s (60 minutes), 11,694 s CPU, on commit 8af941d while three layouts and a full synthesis ran on the same machine | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | failed after 6,911 s (115 minutes), with `formal-mutants` stopped at its 60-minute limit. The other steps passed in 3,311 s and 5,778 s CPU. It ran on commit bba1acd, pinned to two CPUs of an 8-CPU machine while other jobs ran on the other six, and its last three steps ran in a second `make ci` (verification plan, CI steps) | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The run took 1 hour 38 minutes on a shared machine, 79% of it in ABC, with a peak of 3.5 GB. The synthesis and `gate-reset` figures below come from tree 4789e4e, before the engine's start-cycle compare. A `make synth` of this RTL (d065142) was started on a fully loaded machine and had not finished after 2 hours 45 minutes, so no figure of it is given yet (see Known issues).
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On this tree (db93658) the run took 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC, with a peak of 2.1 GB in the flow's steps (the OpenSTA step was not measured). The figures below come from that run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cells, standard cells and macros | | 735,855 | `make synth` |
-| Flops | | 99,208 | `make synth` |
+| Cells, standard cells and macros | | 740,647 | `make synth` |
+| Flops | | 100,183 | `make synth` |
 | fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
-| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +37.6 ps, engine state through the retire mask to the VS-cache clear | `make synth` |
+| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +312.4 ps, inside the walker from its step context register to the VS-cache insert register | `make synth` |
 | Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data | `make synth` |
-| Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (6.4 minutes, 7.4 GB) | `make gate-reset` |
-| `tb-smoke` in Verilator on the netlist | pass | not passed: Verilator was stopped after 38 minutes (7.0 GB) in one piece, and the build from unit libraries has not been run on a whole netlist (see Known issues) | `make gate-test` |
-| `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on this tree (db93658) with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown`, `abt_xbar` and slice 0 (`abt_slice` with `SLICE_ID` 0, the other slices RTL), in five runs of 8 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142, and their RTL has not changed since. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
+| Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (4.9 minutes, 7.5 GB) | `make gate-reset` |
+| `tb-smoke` in Verilator on the netlist | pass | not passed: Verilator was stopped after 38 minutes (7.0 GB) in one piece on an earlier netlist, and the build from unit libraries has not been run on a whole netlist (see Known issues) | `make gate-test` |
+| `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on this tree (db93658) with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown` and `abt_xbar`, and with each of the eight full-size slice netlists (`abt_slice` synthesized with its own `SLICE_ID`) in place of its own slice, in 12 runs of 5 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142, and their RTL has not changed since. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
@@ -119,8 +119,8 @@ None of the items below is a known data corruption or hang of the block.
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | crossbar to slice input | The crossbar's select reaches the slice input registers over 760 um of wire in the same cycle. Before placement the slice misses its share by 8.9 ps (`make sta-abt_slice`), because the select fans out over the input registers, and after detailed routing the crossbar meets its own share by only 18.2 ps (`make pnr-abt_xbar`). With the slice's placement margin the path is about 45 ps short. Registering both sources in the slice and selecting after the register would take the select off the path. |
 | open item | slice result to the core port | The cycle-2 compare against the fill queue reaches `res_xlate` 14.8 ps after the slice's split at 1,150 ps before placement (`make sta-abt_slice`), through one unsized gate that placement will size. With the core port's 122 ps on its side, the path from the slice through the result merge to the core port's response register has 107 ps left for placement, short of the third that the other budgets allow. |
-| open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the 735,855-cell netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and it was stopped after 38 minutes at 7.0 GB. `make gate-test` now verilates and compiles each unit module as a library of its own, but it has not been run, because `make synth` of this RTL had not finished. `make gate-units` passed `tb-smoke` with nine unit netlists in place of their RTL. The slices, the miss table, the walker and the G-stage walk cache have no gate-level test run yet, because the slices differ in `SLICE_ID` and need the whole netlist, and the flow runs of the others were stopped before they finished, for lack of time. |
-| open item | `make synth` | The figures are from the tree before the engine's start-cycle compare (below), which adds a 32-way compare to `abt_shootdown` (about 2,900 generic gates before mapping) and a path from the tag map's active mask to the engine's scope register. `make synth` of the tree with it (d065142) was started and had not finished after 2 hours 45 minutes on a fully loaded machine, about 80 minutes of it in ABC on the miss table module alone. The worst setup path (+37.6 ps) runs from the engine's state through the tag map, the walker's split report and the retire mask to the VS-cache clear, and the retire mask is driven by one unsized INVx1 with 43 loads. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
+| open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and on an earlier 735,855-cell netlist it was stopped after 38 minutes at 7.0 GB. `make gate-test` verilates and compiles each unit module as a library of its own, but it has not been run, because the netlist of this tree (db93658) was written only after 2 hours 37 minutes of synthesis. In its place `make gate-units` passed `tb-smoke` with the netlist of every unit module of this RTL, each slice with its own `SLICE_ID`, one unit a run, except four small units that ran together. That leaves the glue logic in `abt_top` and the unit netlists working together without a gate-level test. |
+| open item | `make synth` | The figures are from this tree (db93658), in a run of 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC. The worst setup path (+312.4 ps) runs inside the walker, from its step context register to the VS-cache insert register. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
 | open item | CI time | A whole `bash .ci/run` on this tree took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim, and no run has been made on a quiet machine. In that run the compiler cache served 4,375 of 4,870 mutant compiles (90%), against 71% before precompiled headers were stored. On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` passed in 55 minutes, 52 of them in `test-cov`, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done, so the run failed after 115 minutes. The proofs of that step had passed after 23 minutes, and the mutant rows ran out of time (mutant build cost, below). |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change a few of its C++ files. In the two-CPU run the cache served 71% of the mutant compiles, but the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header and each copy compiled a header of its own. The Makefile now sets the ccache sloppiness (`pch_defines`, `time_macros`) that stores it, and a CI run with that setting has not been measured. M08 shifts the model's C++ layout so most files miss the cache, and its row takes the longest of the mutant step. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
