@@ -51,6 +51,10 @@ else
   sed -n 's/^module \(abt_[a-z_]*\) *(.*/\1/p' "$dir/netlist.v" > "$dir/blocks.txt"
 fi
 test -s "$dir/blocks.txt" || { echo "build_blocks: no unit modules found"; exit 1; }
+if grep -qx abt_slice "$dir/blocks.txt" && [ -z "${GATE_SLICE_ID:-}" ]; then
+  echo "build_blocks: a slice netlist needs GATE_SLICE_ID"
+  exit 1
+fi
 
 # One Verilator run and one library build per block, JOBS at a time, each
 # logging its time and peak memory. The libraries are compiled without
@@ -73,7 +77,6 @@ xargs -P "$jobs" -I {} bash -c 'build {} "$@"' _ "$@" < "$dir/blocks.txt"
 # alone (GATE_SLICE_ID) behind a small module that keeps the other slices RTL.
 rm -f "$dir/abt_slice_rtl.v"
 if grep -qx abt_slice "$dir/blocks.txt"; then
-  test -n "${GATE_SLICE_ID:-}" || { echo "build_blocks: a slice netlist needs GATE_SLICE_ID"; exit 1; }
   wrapper=$dir/abt_slice/abt_slice.sv
   sed -i 's/^module abt_slice (/module abt_slice_gate (/; s/-module "abt_slice"/-module "abt_slice_gate"/' "$wrapper"
   sed 's/^module abt_slice #(/module abt_slice_rtl #(/' rtl/abt_slice.v > "$dir/abt_slice_rtl.v"
