@@ -331,9 +331,9 @@ architecture document and the Aberlour-TLB interface specification.
      - Each unit module of the netlist is verilated as a library of its
        own, and ``make gate-units`` runs the test with unit netlists in
        place of their RTL. The build on the whole netlist has not run yet.
-     - ``make gate-units`` (nine unit modules pass ``tb-smoke``; the slices,
-       the miss table, the walker and the G-stage walk cache have not been
-       run) and ``make gate-test`` (not run)
+     - ``make gate-units`` (every unit module's netlist passes ``tb-smoke``,
+       each slice with its own ``SLICE_ID``, on commit db93658) and
+       ``make gate-test`` on the whole netlist (see the README)
    * - R29
      - The tag-life invariants are proved only at reduced sizes with a
        one-entry buffer in place of the miss table. A fault that keeps a

@@ -93,7 +93,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 3,626 s (60 minutes), 11,694 s CPU, on commit 8af941d while three layouts and a full synthesis ran on the same machine | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | failed after 6,911 s (115 minutes), with `formal-mutants` stopped at its 60-minute limit. The other steps passed in 3,311 s and 5,778 s CPU. It ran on commit bba1acd, pinned to two CPUs of an 8-CPU machine while other jobs ran on the other six, and its last three steps ran in a second `make ci` (verification plan, CI steps) | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On this tree (db93658) the run took 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC, with a peak of 2.1 GB in the flow's steps (the OpenSTA step was not measured). The figures below come from that run.
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit db93658, the tree before this one's slice input registers, inbound link register and new constraints, the run took 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC, with a peak of 2.1 GB in the flow's steps (the OpenSTA step was not measured). The figures below come from that run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -120,18 +120,19 @@ None of the items below is a known data corruption or hang of the block.
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and on an earlier 735,855-cell netlist it was stopped after 38 minutes at 7.0 GB. `make gate-test` verilates and compiles each unit module as a library of its own, but it has not been run, because the netlist of this tree (db93658) was written only after 2 hours 37 minutes of synthesis. In its place `make gate-units` passed `tb-smoke` with the netlist of every unit module of this RTL, each slice with its own `SLICE_ID`, one unit a run, except four small units that ran together. That leaves the glue logic in `abt_top` and the unit netlists working together without a gate-level test. |
-| open item | `make synth` | The figures are from this tree (db93658), in a run of 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC. The worst setup path (+312.4 ps) runs inside the walker, from its step context register to the VS-cache insert register. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
+| open item | `make synth` | The figures are from commit db93658, before the slice input and compare-key registers and the inbound link register of this tree, and `make synth` has not been run on this tree. `make sta-abt_slice`, `make sta-abt_ltag_map`, `make sta-abt_scrubber` and `make sta-abt_shootdown` time the changed units before placement against the current constraints (Aberlour-TLB implementation, Results). The db93658 run took in a run of 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC. The worst setup path (+312.4 ps) runs inside the walker, from its step context register to the VS-cache insert register. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
 | open item | CI time | A whole `bash .ci/run` on commit 8af941d took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), and the default coverage model's compile took 910 s of CPU when measured pinned to two CPUs, so much of the growth in the build figures is the load of the machine they were taken on. The newest test, `tb-random_remote_resets`, adds 282 s of CPU. The C++ files of the testbench classes are now joined into groups (`--output-groups 24`), which cut the default model's compile to 755 s of CPU (verification plan, Continuous integration). On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` of commit bba1acd passed in 55 minutes, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done. A whole two-CPU run of this tree has not been made. |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). With the testbench classes compiled in groups, M14 and M31 built in 64 s and 67 s of CPU, with 245 of their 250 compiles served (`make mutants-ci` with `MUTANT_FILTER`, pinned to two CPUs of a loaded machine). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
-| open item | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The interface specification (Cross-cluster link, Restart and Reset) says what a reset of either side does to a held command, and the link checkers again require an offered command to stay until the engine takes it. With the register, `make formal-xlink.both` passes (abc pdr, 991 s CPU), as do `xlink.safety` (1,234 s CPU), `xlink.reset` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. `tb-random_remote_resets` and the build without the link have not been run to the end on this tree, and `tb-reset_during_sync` fails (below). |
-| failing test | `tb-reset_during_sync` | The remote cluster model finds the tag of an inbound command by comparing the address flit with its outstanding commands, so two outstanding commands with the same address give the reference model the wrong tag, and it then reports a correct acknowledge as out of order. The inbound register lets the next command follow sooner, which made this happen at cycle 11,968. The model should take the tag from the header flit it sent. |
+| verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The default link proofs pass with the register (`make formal-xlink.both`, abc pdr, 991 s CPU, and `xlink.reset`), as do the non-default `xlink.safety` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make sta-abt_xlink` and `make pnr-abt_xlink` have not been run on the register. |
 | verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
 | verification limit | engine start cycle | `tb-hit_at_engine_start` presents a lookup to a covered page from another core in every cycle from three before the start of a VA fence, an ASID fence and a global command by VA to three after it. Every such lookup accepted up to the second cycle after the start (the first, for the ASID fence) hit and answered no later than the acknowledge. A lookup presented later is held with ready low and misses, so no hit is accepted in the third cycle after a start and the cover point `c_start_hit_after_3` is excluded. Remote commands and VS-stage and G-stage commands are not swept this way. |
 | failing test | `tb-probe_behind_fill` | In four lookup rounds (fence one or two cycles after the walk's report) a lookup of the fenced page is accepted after the stale fill is written and before the probe clears it, and hits the old page before the fence response, which the legality rule of the interface specification allows. The fence's restart mark withdrew that walk's own answer, so no walk answer had returned the page, and the reference model's hit plausibility check (a hit needs an earlier walk answer for its page) reports a model error. That check is stricter than the specification. Every lookup accepted after the fence response returned the new page. |
+| verification limit | pipeline model cuts | To finish within five minutes, the Murphi pipeline model starts the engine in the cycle after the page-table edit and lets ASID fences name only the context with the split page (Aberlour-TLB formal models, Pipeline model). `tb-inval_on_leaf_return`, `tb-hit_at_engine_start`, `tb-resolve_during_retire` and `tb-waiting_miss_after_asid_fence` cover what the cuts leave out. `make model` took 189 s on two threads, 140 s of it in the link model, so a busier machine than the one it was measured on may bring it near the limit. |
+| verification limit | core request ready check | The core request monitor checks the ready rule of the interface specification (Core requests) from the ports only. It cannot see slot grants, maintenance or local tags, so it never flags a lookup that waits for a slice. A planted core port fault that holds lookups off with only one slot in flight owned passed eight top-level tests, and one that holds context writes off in the same stall fails `tb-ctxw_ordering`. |
 | testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
 | testbench | Verilator 5.052 | `$past()`, `$stable()` and `$rose()` of a net declared inside a generate loop give wrong values for every index but 0, and a property of the form `a ##1 b \|-> x \|\| y` is never checked. Every checker was read for both, and four assertions now compare against registered copies (among them `abt_xbar_sva` `a_scr_urgent`, which had never been checked). A local variable set after `fork ... join_none` is not seen by the forked loops, so the testbench uses static members there. |
 | design | over-invalidation of free tags | A FREE tag has zeroed fields, so a host-stage command without an ASID, or with ASID 0, also covers it. The candidate's early cover can then retire a tag handed out to an unrelated context in the cycle before the start. That costs a refill, never correctness. |
