@@ -130,7 +130,6 @@ None of the items below is a known data corruption or hang of the block.
 | verification limit | tag wait bound | The 600-cycle wait holds when a retired tag has no holder but the waiting ports at the end of its sweep. A tag retired while a walk holds it comes back only when that walk answers, and a command that retires a tag in the cycle it is handed out makes the core claim again, which adds a sweep. A steady stream of such commands, one in each hand-out cycle, would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. The tests never come near the bound (worst 355 cycles, `make tb-tag_exhaustion`). |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
 | verification limit | engine start cycle | `tb-hit_at_engine_start` presents a lookup to a covered page from another core in every cycle from three before the start of a VA fence, an ASID fence and a global command by VA to three after it. Every such lookup accepted up to the second cycle after the start (the first, for the ASID fence) hit and answered no later than the acknowledge. A lookup presented later is held with ready low and misses, so no hit is accepted in the third cycle after a start and the cover point `c_start_hit_after_3` is excluded. Remote commands and VS-stage and G-stage commands are not swept this way. |
-| failing test | `tb-probe_behind_fill` | In four lookup rounds (fence one or two cycles after the walk's report) a lookup of the fenced page is accepted after the stale fill is written and before the probe clears it, and hits the old page before the fence response, which the legality rule of the interface specification allows. The fence's restart mark withdrew that walk's own answer, so no walk answer had returned the page, and the reference model's hit plausibility check (a hit needs an earlier walk answer for its page) reports a model error. That check is stricter than the specification. Every lookup accepted after the fence response returned the new page. |
 | verification limit | pipeline model cuts | To finish within five minutes, the Murphi pipeline model starts the engine in the cycle after the page-table edit and lets ASID fences name only the context with the split page (Aberlour-TLB formal models, Pipeline model). `tb-inval_on_leaf_return`, `tb-hit_at_engine_start`, `tb-resolve_during_retire` and `tb-waiting_miss_after_asid_fence` cover what the cuts leave out. `make model` took 189 s on two threads, 140 s of it in the link model, so a busier machine than the one it was measured on may bring it near the limit. |
 | verification limit | core request ready check | The core request monitor checks the ready rule of the interface specification (Core requests) from the ports only. It cannot see slot grants, maintenance or local tags, so it never flags a lookup that waits for a slice. A planted core port fault that holds lookups off with only one slot in flight owned passed eight top-level tests, and one that holds context writes off in the same stall fails `tb-ctxw_ordering`. |
 | testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
