@@ -926,19 +926,29 @@ finished step counts only the steps that finished.
 
 The core port's worst setup path runs from the core request to
 ``lk_valid``, and the crossbar's from the lookup payload to the slices,
-which takes 1,712 ps of its 1,730 ps share. The engine is in detailed
-routing with this tree and the current constraints and has no figures yet.
-Its detailed routing (124 mm of global route) was held back while the
-other two ran, to keep the layouts within 10 GB. After global routing it
-missed its constraints by 20.1 ps with estimated parasitics, from its state
-to ``rs_mask`` (split at 340 ps). The miss table has 313 ps to spare on
-that net before placement, so the split could move later if the walker,
-which also takes the restart marks, allows it. The command unit was laid out from an earlier tree and constraints,
-and its detailed routing stopped twice before it finished, once when the
-machine ran out of memory with the router at 7.7 GB (144 mm of global
-route). The miss table, the slice, the walker, both walk caches, the tag
-map, the command unit, the PTE port and the link have not been laid out
-with this tree and the current constraints.
+which takes 1,712 ps of its 1,730 ps share.
+
+The tag map's first layout with these budgets stood at -721.8 ps after
+clock tree synthesis, on ``sweep_need``. The engine's ``flush_swept`` and
+the scrubber's ``sweep_mask`` pass through the map to ``sweep_need`` and on
+to the scrubber's start in one cycle, and no split named those nets, so the
+map's feed-through had the default budget on both sides and no time at all.
+The splits are now in the constraints (both sources due at 800 ps, the map
+delivering by 1,100 ps), and before placement the map's worst path is
++50.5 ps, from ``rt_mask`` to ``ltag_active`` (``make sta-abt_ltag_map``).
+The scrubber was laid out again with them, and the map's second layout was
+started (see the README for where it stands).
+
+The engine's last layout, on an earlier tree, missed its restart-mask split
+(340 ps) by 20.1 ps after global routing with estimated parasitics, and did
+not finish detailed routing. Before placement on this tree its worst path is
++26.7 ps, on ``rs_mask`` (``make sta-abt_shootdown``). The command unit was
+laid out from an earlier tree and constraints, and its detailed routing
+stopped twice before it finished, once when the machine ran out of memory
+with the router at 7.7 GB (144 mm of global route). The miss table, the
+slice, the walker, both walk caches, the engine and the command unit have
+not been laid out with this tree and the current constraints, and neither
+has the link with its inbound register.
 
 The larger units have only reached global routing, all on the tree before
 the lookup pipeline merge and with earlier constraints. Their worst setup
