@@ -57,12 +57,15 @@ if grep -qx abt_slice "$dir/blocks.txt" && [ -z "${GATE_SLICE_ID:-}" ]; then
 fi
 
 # One Verilator run and one library build per block, JOBS at a time, each
-# logging its time and peak memory. The libraries are compiled without
-# optimization, which is much quicker and fast enough for one short test.
+# logging its time and peak memory. The prefix is given because Verilator
+# escapes the double underscores of uniquified module names in the default
+# one, and the makefile name would no longer match. The libraries are
+# compiled without optimization, which is much quicker and fast enough for
+# one short test.
 build() {
   local block=$1
   shift
-  /usr/bin/time -v verilator --cc --lib-create "$block" --top-module "$block" --Mdir "$dir/$block" \
+  /usr/bin/time -v verilator --cc --lib-create "$block" --prefix "V$block" --top-module "$block" --Mdir "$dir/$block" \
     -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
     --x-assign unique --x-initial unique -y "$dir/modules" "$dir/modules/$block.v" "$@" > "$dir/$block.log" 2>&1 &&
     /usr/bin/time -v make -s -C "$dir/$block" -f "V$block.mk" OPT_FAST=-O0 OPT_SLOW=-O0 \
