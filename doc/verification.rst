@@ -1473,6 +1473,50 @@ two-CPU run with that setting has not been made. The failed run took
 115 minutes in all, inside the 120-minute limit because the stopped step was
 cut at its own limit.
 
+A third whole run was made on commit c6615df, with the whole-run budget and
+the grouped class files, in a clean clone with an empty ``HOME``, pinned to
+two CPUs of the 8-CPU machine while a synthesis, layouts and other builds
+ran on the other six (every other process was kept off the two CPUs). It
+took 4,922 s (82 minutes) and 9,654 s of CPU, inside the budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step on 2 CPUs, commit c6615df
+     - Wall (s)
+     - CPU (s)
+   * - install
+     - 9
+     -
+   * - ``lint-elab``
+     - 141
+     - 278
+   * - ``test-cov``
+     - 2,740
+     - 5,397
+   * - ``coverage-ci``
+     - 4
+     - 4
+   * - ``qemu-ci``
+     - 29
+     - 30
+   * - ``formal-mutants``
+     - 1,999
+     - 3,945
+   * - whole run
+     - 4,922
+     - 9,654
+
+Every step passed but ``coverage-ci``, which failed on two slips of that
+tree, since mended: a coverage exclusion named the line where its cover
+point stood before new points were added above it, and the two
+probe-behind-fill points were not reached because ``tb-probe_behind_fill``
+stopped on the reference model's plausibility check. The mutant step killed
+27 rows, proved one equivalent and skipped the two waived rows, and the
+compiler cache served 2,649 of its 2,940 compiles. Each top-level coverage
+build took about 715 s of CPU.
+
 The build of a top-level coverage model is most of ``test-cov``. On commit
 db93658 we verilated and compiled the default model by hand, with the
 settings of ``make COVERAGE=1``, pinned to two CPUs of the 8-CPU machine
