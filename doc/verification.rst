@@ -1476,7 +1476,7 @@ cut at its own limit.
 A third whole run was made on commit c6615df, with the whole-run budget and
 the grouped class files, in a clean clone with an empty ``HOME``, pinned to
 two CPUs of the 8-CPU machine while a synthesis, layouts and other builds
-ran on the other six (every other process was kept off the two CPUs). It
+ran on the other six (other processes were moved off the two CPUs every 15 s). It
 took 4,922 s (82 minutes) and 9,654 s of CPU, inside the budget.
 
 .. list-table::
