@@ -91,7 +91,7 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 3,626 s (60 minutes), 11,694 s CPU, on commit 8af941d while three layouts and a full synthesis ran on the same machine | `bash .ci/run` |
-| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | failed after 6,911 s (115 minutes), with `formal-mutants` stopped at its 60-minute limit. The other steps passed in 3,311 s and 5,778 s CPU. It ran on commit bba1acd, pinned to two CPUs of an 8-CPU machine while other jobs ran on the other six, and its last three steps ran in a second `make ci` (verification plan, CI steps) | `bash .ci/run` |
+| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | 4,922 s (82 minutes), 9,654 s CPU, every step but `coverage-ci` passing. It ran on commit c6615df in a clean clone with an empty `HOME`, pinned to two CPUs of an 8-CPU machine whose other work was kept on the other six. `coverage-ci` failed on a moved exclusion line and two cover points of a test that stopped on the model, both mended since (verification plan, Continuous integration) | `bash .ci/run` |
 
 The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit db93658, the tree before this one's slice input registers, inbound link register and new constraints, the run took 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC, with a peak of 2.1 GB in the flow's steps (the OpenSTA step was not measured). The figures below come from that run.
 
@@ -121,7 +121,7 @@ None of the items below is a known data corruption or hang of the block.
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and on an earlier 735,855-cell netlist it was stopped after 38 minutes at 7.0 GB. `make gate-test` verilates and compiles each unit module as a library of its own, and on the netlist of commit db93658 its first build failed because Verilator escaped the double underscores of the uniquified module names in the names of its generated files (`dv/gate/build_blocks.sh` now gives each library its prefix). The second build was still running when this was written, so no verdict is given. In its place `make gate-units` passed `tb-smoke` with the netlist of every unit module of this RTL, each slice with its own `SLICE_ID`, one unit a run, except four small units that ran together. That leaves the glue logic in `abt_top` and the unit netlists working together without a gate-level test. |
 | open item | `make synth` | The figures are from commit db93658, before the slice input and compare-key registers and the inbound link register of this tree, and `make synth` has not been run on this tree. `make sta-abt_slice`, `make sta-abt_ltag_map`, `make sta-abt_scrubber` and `make sta-abt_shootdown` time the changed units before placement against the current constraints (Aberlour-TLB implementation, Results). The db93658 run took in a run of 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC. The worst setup path (+312.4 ps) runs inside the walker, from its step context register to the VS-cache insert register. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
-| open item | CI time | A whole `bash .ci/run` on commit 8af941d took 60 minutes on 8 CPUs, with three layouts and a full synthesis running on the same machine, and 195 CPU-minutes (`test-cov` 118 of them, its four top-level coverage builds alone 78). That is twice the half-hour aim. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), and the default coverage model's compile took 910 s of CPU when measured pinned to two CPUs, so much of the growth in the build figures is the load of the machine they were taken on. The newest test, `tb-random_remote_resets`, adds 282 s of CPU. The C++ files of the testbench classes are now joined into groups (`--output-groups 24`), which cut the default model's compile to 755 s of CPU (verification plan, Continuous integration). On two CPUs, with other jobs on the rest of the machine, the steps up to `qemu-ci` of commit bba1acd passed in 55 minutes, and `formal-mutants` reached its 60-minute limit with 18 of the 30 mutant rows done. A whole two-CPU run of this tree has not been made. |
+| open item | CI time | A whole `bash .ci/run` on two CPUs took 82 minutes and 161 CPU-minutes on commit c6615df (`test-cov` 90 CPU-minutes, its four top-level coverage builds about 48, and `formal-mutants` 66), inside the 115-minute budget but well over the half-hour aim, and the run on more CPUs is still limited by the builds and the longest proof. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), so the growth in the earlier figures came from the load of the machines they were taken on, and from `tb-random_remote_resets` (282 s of CPU). The testbench classes are now compiled in groups (`--output-groups 24`), which cut each coverage model's compile from 910 s to 755 s of CPU (verification plan, Continuous integration). |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). With the testbench classes compiled in groups, M14 and M31 built in 64 s and 67 s of CPU, with 245 of their 250 compiles served (`make mutants-ci` with `MUTANT_FILTER`, pinned to two CPUs of a loaded machine). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
