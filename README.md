@@ -89,6 +89,7 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 6 s and 12 s CPU, each run on its own | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
 | Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in 13 tests of the four builds, each run on its own. Each of the 30 twins fired on a deliberate test bug in a copy of the tree (Aberlour-TLB verification plan, Formal properties) | `make tb-smoke`, `make tb-tag_exhaustion`, `make tb-scrub_sweep_urgent`, `make tb-flush_on_back_to_back_lookups`, `make tb-resolve_during_retire`, `make tb-random_nested`, `make tb-random_resets`, `make tb-alloc_at_fence_start`, `make tb-hit_at_engine_start`, `make tb-reset_in_traffic`, `make tb-smoke_nog`, `make tb-smoke_nolink`, `make tb-smoke_min` |
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
+| Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 8 CPUs | half an hour, at most 120 minutes | 3,626 s (60 minutes), 11,694 s CPU, on commit 8af941d while three layouts and a full synthesis ran on the same machine | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | 4,922 s (82 minutes), 9,654 s CPU, every step but `coverage-ci` passing. It ran on commit c6615df in a clean clone with an empty `HOME`, pinned to two CPUs of an 8-CPU machine whose other work was kept on the other six. `coverage-ci` failed on a moved exclusion line and two cover points of a test that stopped on the model, both mended since (verification plan, Continuous integration) | `bash .ci/run` |
