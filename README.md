@@ -117,7 +117,7 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, `abt_core_port` (+4.5 ps setup at the slow corner), `abt_xbar` (+18.2 ps), `abt_scrubber` (+99.5 ps, laid out again with the sweep start splits) and `abt_pte_port` (+385.4 ps) have passed. The tag map's first layout stood at -721.8 ps after clock tree synthesis on `sweep_need`, a feed-through from the engine and the scrubber that no split named. The splits are now in `syn/constraint.sdc`, and the map's second layout had not finished when this was written. The link with its inbound register was in detailed routing at the same time. `abt_shootdown` missed its restart-mask split by 20.1 ps after global routing on an earlier tree and has +26.7 ps before placement on this one (`make sta-abt_shootdown`). `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs` and `abt_cmd_regs` have not been laid out with this tree and these constraints, and `abt_cmd_regs` ran out of memory in detailed routing on an earlier one. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. The slice is laid out with 8 superpage entries, and the full-size slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, so the reduced layout understates the full slice's result path. Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, `abt_core_port` (+4.5 ps setup at the slow corner), `abt_xbar` (+18.2 ps), `abt_scrubber` (+99.5 ps, laid out again with the sweep start splits) and `abt_pte_port` (+385.4 ps) have passed. The tag map's first layout stood at -721.8 ps after clock tree synthesis on `sweep_need`, a feed-through from the engine and the scrubber that no split named. The splits are now in `syn/constraint.sdc`, and the map's second layout had not finished when this was written. The link with its inbound register was in detailed routing at the same time. `abt_shootdown` missed its restart-mask split by 20.1 ps after global routing on an earlier tree and has +26.7 ps before placement on this one (`make sta-abt_shootdown`). `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs` and `abt_cmd_regs` have not been laid out with this tree and these constraints, and `abt_cmd_regs` ran out of memory in detailed routing on an earlier one. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and on an earlier 735,855-cell netlist it was stopped after 38 minutes at 7.0 GB. `make gate-test` verilates and compiles each unit module as a library of its own, and on the netlist of commit db93658 its first build failed because Verilator escaped the double underscores of the uniquified module names in the names of its generated files (`dv/gate/build_blocks.sh` now gives each library its prefix). The second build was still running when this was written, so no verdict is given. In its place `make gate-units` passed `tb-smoke` with the netlist of every unit module of this RTL, each slice with its own `SLICE_ID`, one unit a run, except four small units that ran together. That leaves the glue logic in `abt_top` and the unit netlists working together without a gate-level test. |
