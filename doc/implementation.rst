@@ -598,7 +598,12 @@ the same compare logic, with changes elsewhere in the slice, gave 745 to
 820 ps. The core port keeps the 400 ps it was laid out with (278 ps before
 placement), so the split moved to 1,030 ps and the merge's 450 ps estimate
 became 569 ps, about a quarter over the delay for both the slice and the
-merge.
+merge. The layout's reduced slice understates the superpage search, so the
+full-size slice (32 superpage entries, 52,663 cells) was also timed before
+placement with the same constraints. Its worst path is +89.8 ps, and every
+output has at least +100.7 ps (``make sta-abt_slice`` with
+``VERILOG_DEFINES="-D ABT_FAKERAM"``), where the full-size slice before the
+registers missed the result split by 114 to 118 ps.
 
 The walk response handshake is a loop within one cycle. A restart mark from
 the engine can withdraw the miss table's ``wr_valid``, the core port turns
