@@ -83,7 +83,7 @@ Top-level figures come from the default build against the memory model with 150-
 | RTL line coverage, all tests | 90% | 100.0% (1,846 of 1,846) | `make coverage` |
 | RTL branch coverage, all tests | 90% | 99.6% (834 of 837) | `make coverage` |
 | Test plan cover points hit | all | 162 of 162, two excluded as unreachable (report of the `test-cov` data of the final run below, rerun with the mended exclusion lines) | `make coverage` |
-| SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 507 s) | `make formal` |
+| SymbiYosys default tasks of every job | all pass | all pass in the two-CPU run of commit c6615df (`xlink.both` the longest, 790 s). With the inbound link register `xlink.both` passes in 991 s of CPU | `make formal`, `make formal-xlink.both` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
 | No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU (82 s run on its own on this tree) | `make formal-nostale.bmc` |
 | No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 6 s and 12 s CPU, each run on its own | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
