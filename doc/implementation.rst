@@ -917,16 +917,16 @@ finished step counts only the steps that finished.
      - 3.2
      - yes
    * - ``make pnr-abt_xlink``
-     - earlier tree, constraints without wire allowance
-     - 2,685
-     - 120.8
-     - 303.8
-     - 43.5
-     - 30.3
+     - this tree's link with its inbound register, current constraints
+     - 2,735
+     - 74.9
+     - 295.6
+     - 55.2
+     - 30.7
      - 0
      - 0
-     - 0.26
-     - 2.6
+     - 0.75
+     - 3.3
      - yes
 
 The core port's worst setup path runs from the core request to
@@ -952,8 +952,7 @@ laid out from an earlier tree and constraints, and its detailed routing
 stopped twice before it finished, once when the machine ran out of memory
 with the router at 7.7 GB (144 mm of global route). The miss table, the
 slice, the walker, both walk caches, the engine and the command unit have
-not been laid out with this tree and the current constraints, and neither
-has the link with its inbound register.
+not been laid out with this tree and the current constraints.
 
 The larger units have only reached global routing, all on the tree before
 the lookup pipeline merge and with earlier constraints. Their worst setup
