@@ -410,6 +410,39 @@ architecture document and the Aberlour-TLB interface specification.
      - The map's netlist timed with the new constraints (+50.5 ps worst,
        on another path). The layouts of the map, the engine and the
        scrubber with them are listed in the README.
+   * - R36
+     - An inbound remote command was offered to the engine straight from
+       the link's address flit, so a block input reached the engine's start
+       decision in the same cycle, and a reset of the remote cluster
+       withdrew a command that the engine had already picked.
+     - Medium
+     - A one-command inbound register in ``abt_xlink``. ``s_xlink_ready``
+       comes from that register and the reset gate only, the engine's start
+       is the accept, a ``SYNC`` waits behind a held command and
+       ``SYNC_ACK`` for its acknowledge. A peer reset leaves a held command
+       to be applied, and a reset of this block drops it for the peer to
+       send again.
+     - ``formal-xlink.both``, ``xlink.reset``, ``xlink.safety`` and
+       ``xlink.cover`` (a held command outliving its sender's reset), the
+       strict ``a_lr_stable`` and ``a_lr_hold``, ``tb-reset_during_sync``,
+       ``tb-link_remote_reset``, ``tb-random_remote_resets`` and
+       ``tb-shootdown_bound_full_load``
+   * - R37
+     - With the register, a remote command handshaken in the start cycle of
+       a local address fence with four fills queued starts about 25 cycles
+       later and is acknowledged 50 cycles after its flit. A command held
+       by the fence livelock rule is acknowledged thousands of cycles after
+       its flit, after the peer's drain. A reset of this block between the
+       flit and the return of ready left the accept undefined.
+     - Medium
+     - The remote bound counts from the engine's start, which is the
+       accept, and the interface specification gives no bound from the
+       flit. A command lost to a reset of this block has no accept, and an
+       acknowledge that arrives after the peer's drain is dropped in WAIT,
+       before this block's ``SYNC_ACK``.
+     - ``tb-shootdown_bound_full_load`` (remote acknowledge 9 cycles from
+       the start) and ``tb-protected_walk_holdoff``. The Murphi link model
+       does not hold a command back for the livelock rule (README)
 
 The lookup pipeline change was also worked through these cases, which held:
 lookups in every cycle from two before to two after a fill write, a probe
