@@ -91,7 +91,7 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
 | Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
-| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | on commit 9af52d7, pinned to six CPUs of a machine also running two layouts, a gate-level build and a two-CPU CI run: install 4 s, `lint-elab` 93 s, `test-cov` 1,742 s (6,263 s CPU, 90 of 90 tests), `qemu-ci` 27 s, and `coverage-ci` failed on two exclusion lines that the mended file fixes. `formal-mutants` was still running when this was written | `bash .ci/run` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | on commit 9af52d7, pinned to six CPUs of a machine also running two layouts, a gate-level build and a two-CPU CI run: install 4 s, `lint-elab` 93 s, `test-cov` 1,742 s (6,263 s CPU, 90 of 90 tests), `qemu-ci` 27 s, and `coverage-ci` failed on two exclusion lines that the mended file fixes. In `formal-mutants` every default formal task passed (`xlink.both` 1,160 s), and the mutant rows were still running when this was written | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | 4,922 s (82 minutes), 9,654 s CPU, every step but `coverage-ci` passing. It ran on commit c6615df in a clean clone with an empty `HOME`, pinned to two CPUs of an 8-CPU machine whose other work was kept on the other six. `coverage-ci` failed on a moved exclusion line and two cover points of a test that stopped on the model, both mended since (verification plan, Continuous integration) | `bash .ci/run` |
 
 The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit db93658, the tree before this one's slice input registers, inbound link register and new constraints, the run took 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC, with a peak of 2.1 GB in the flow's steps (the OpenSTA step was not measured). The figures below come from that run.
