@@ -515,10 +515,14 @@ Unit ports are timed against the clock as it reaches the unit's own flops
 unit the same insertion delay. A unit is timed with its own clock tree built,
 so the skew inside it is computed, and its hold uncertainty (20 ps) covers
 only the skew between the trees of two units. The block's clock tree must
-keep that skew within 20 ps. The minimum delays are 50 ps on inputs and
-30 ps on outputs, and the 20 ps hold uncertainty on the output side
-guarantees the input side's 50 ps. The whole block keeps the 50 ps
-uncertainty for both checks in ``make synth``, where the clock is ideal.
+keep that skew within 20 ps. Every input assumes that its signal changes
+no earlier than 50 ps after the clock, and every output must hold until
+50 ps after the clock, the 20 ps hold uncertainty included. In SDC the hold
+requirement at an output port is the hold uncertainty minus the port's
+minimum delay, so unit outputs carry a minimum delay of -30 ps. The whole
+block keeps the 50 ps uncertainty for both checks in ``make synth``, where
+the clock is ideal, so its outputs carry a minimum delay of 0 ps and hold
+for the same 50 ps that it assumes of its inputs.
 
 There is one timing exception. An output that another unit reads and that
 is gated by the reset can change late only in the cycle the reset asserts,

@@ -15,8 +15,10 @@ set_clock_uncertainty $clk_uncertainty [get_clocks core_clock]
 # A unit is timed with its clock tree built, so the skew inside it is in the
 # timing, and its hold uncertainty only covers the skew between unit trees,
 # which the block's clock tree must keep within 20 ps.
+set hold_uncertainty $clk_uncertainty
 if {$design != "abt_top"} {
-  set_clock_uncertainty -hold 20 [get_clocks core_clock]
+  set hold_uncertainty 20
+  set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
 }
 
 # A unit's ports are timed against the clock as it reaches the unit's own
@@ -29,13 +31,20 @@ if {$design != "abt_top"} {
 }
 
 # Set the budget of a group of ports. An input's max delay is the time the
-# driving unit takes before the port, and an output's max delay is the time
-# the receiving unit needs after it.
+# driving unit takes before the port, and its min delay the earliest time the
+# signal can change. An output's max delay is the time the receiving unit
+# needs after the port, and min gives how long the output must hold after the
+# clock, hold uncertainty included. SDC wants the output's min delay negated
+# for that, because the hold requirement at an output port is the hold
+# uncertainty minus its min delay.
 proc budget {ports dir max min} {
-  global io_reference
+  global io_reference hold_uncertainty
   set ports [get_ports -quiet $ports]
   if {[llength $ports] == 0} {
     return
+  }
+  if {$dir == "out"} {
+    set min [expr {$hold_uncertainty - $min}]
   }
   foreach {bound delay} [list -max $max -min $min] {
     if {$io_reference == "" && $dir == "in"} {
@@ -59,13 +68,14 @@ set wire_delay 75
 # Split the cycle on a net between two units that sit length um apart. The
 # driving unit must deliver by the split time and the receiving unit gets the
 # signal after the wire, so the two units and the wire together never take
-# more than the cycle. For hold, the driving unit's minimum of 30 ps plus the
-# 20 ps hold uncertainty guarantees the 50 ps that the receiving unit
-# assumes, and the wire only adds to it.
+# more than the cycle. For hold, the driving unit holds its output until
+# 50 ps after its clock, which is what the receiving unit assumes of its
+# input, and the wire only adds to it. Both sides count the 20 ps skew
+# between unit trees in their hold uncertainty.
 proc split_cycle {from from_ports to to_ports time {length 0}} {
   global design clk_period clk_uncertainty wire_delay
   if {$design == $from} {
-    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 30
+    budget $from_ports out [expr {$clk_period - $clk_uncertainty - $time}] 50
   }
   if {$design == $to} {
     budget $to_ports in [expr {$time + round($length * $wire_delay / 100.0)}] 50
@@ -77,7 +87,8 @@ set outputs [all_outputs]
 set block_outputs {}
 
 # Block ports. The core request ready is a same-cycle grant, so its
-# input-to-output path gets what the two external budgets leave.
+# input-to-output path gets what the two external budgets leave. Outputs
+# hold for the same 50 ps that the block assumes of its inputs.
 if {$design == "abt_top"} {
   budget $inputs in 600 50
   budget $outputs out 600 50
@@ -87,7 +98,7 @@ if {$design == "abt_top"} {
   # unit delivers by 1,015 ps and the receiving unit has 1,015 ps. Ports
   # that are block ports, and the reset, keep the block budget.
   budget $inputs in 1435 50
-  budget $outputs out 1435 30
+  budget $outputs out 1435 50
   budget rst_n in 600 50
 }
 if {$design == "abt_core_port"} {
@@ -171,7 +182,7 @@ split_cycle abt_ltag_map {sweep_need*} abt_scrubber {sweep_need*} 1100 90
 set result_split 1030
 set result_merge 570
 if {$design == "abt_slice"} {
-  budget {res_*} out [expr {$clk_period - $clk_uncertainty - $result_split}] 30
+  budget {res_*} out [expr {$clk_period - $clk_uncertainty - $result_split}] 50
 }
 if {$design == "abt_core_port"} {
   budget {res_valid res_hit res_xlate*} in [expr {$result_split + $result_merge +
