@@ -503,10 +503,10 @@ The block holds ``s_core_req_ready`` low in these cases only:
 - for a fence until the invalidation engine starts it, so the fence handshake
   is the start of the invalidation
 - for a lookup that needs a slice while the target slice gives its slot to a
-  maintenance operation or to another core, or while the context of the
-  lookup has no local tag (after reset, a context write or a retirement the
-  tag is resolved again, and while no tag is free this waits for a scrubber
-  sweep)
+  maintenance operation, the scrubber or another core, or while the context
+  of the lookup has no local tag (after reset, a context write or a
+  retirement of that tag the tag is resolved again, and while no tag is free
+  this waits for a scrubber sweep)
 - for a lookup in a cycle in which a walk or fence response is waiting and
   the core had lookups accepted in both of the two cycles before (a walk
   response that an invalidation withdraws in that cycle counts as waiting)
@@ -555,7 +555,9 @@ The supported modes are Bare (0) and Sv48 (9) for satp and vsatp, and Bare
 3, is ignored, so the shadow keeps its value, and it sets the core's bit in
 ``CTXW_STATUS`` and ``IRQ_STATUS[4]``. A supported write takes effect for
 every lookup accepted after its handshake. Lookups accepted before it are
-translated in the old context, even if they are answered later.
+translated in the old context, even if they are answered later. A VMID that
+is reused with another hgatp root needs a G-stage command first (see
+Ordering).
 
 The shadows reset to zero, which is Bare mode for every register. The
 Sv48x4 root table is 16 KiB aligned, so the block treats hgatp PPN bits 1:0
@@ -761,7 +763,11 @@ A GUEST fault reports ``gpa`` and ``implicit``:
   be wider than 56 bits, so the L1 takes VA[63:56] and VA[11:0] from its own
   VA.
 
-Faults are never cached. A later lookup of the same page walks again.
+Faults are never cached. A miss to the same page and context that attaches
+to a walk while the walk still answers shares the walk and its fault, and
+each miss that attaches keeps the walk answering, so no fixed number of
+cycles after a fault response ends the sharing. A lookup accepted after the
+acknowledge of a command that covers the page walks again.
 
 Translation results
 ~~~~~~~~~~~~~~~~~~~
@@ -853,7 +859,7 @@ time.
        guest-physical mapping. ALL (3) covers everything.
    * - ``addr_en``
      - 1
-     - Only the pages ``vpn`` to ``vpn`` + ``pages``
+     - HOST, VS and G only, the pages ``vpn`` to ``vpn`` + ``pages``
    * - ``asid_en``, ``asid``
      - 1, 16
      - HOST and VS only, one ASID
@@ -916,6 +922,9 @@ A command covers a translation when it matches the translation's context:
        ``addr_en``
    * - ALL
      - Every translation, and both walk caches
+
+For HOST and VS, a leaf that maps a page of the range is covered for every
+page it maps.
 
 Inside the block, a command either retires the local tags of the contexts it
 covers, which hides all their entries at once, or probes the page range. It
@@ -1136,7 +1145,8 @@ writes.
      - ``PUSH_COUNT``
      - RO
      - 0
-     - Commands pushed since reset
+     - Commands pushed since reset. A push dropped on a full queue is not
+       counted.
    * - 0x038
      - ``DEQ_COUNT``
      - RO
@@ -1251,8 +1261,8 @@ writes.
      - [23:0] ``gpa`` bits 55:32
 
 The ``CAP`` reset value is that of the default build. With a parameter at 0,
-its bit reads 0 (0x2010_0700 with both at 0). ``TAG_STATUS`` reads zero in the
-first cycle after reset and 0x0000_0020 from the next cycle on. The counters
+its bit reads 0 (0x2010_0700 with both at 0). A read of ``TAG_STATUS``
+handshaken in the first cycle after reset returns 0x0000_0020. The counters
 are 32 bits wide and wrap.
 
 Global commands
@@ -1282,7 +1292,8 @@ Status, faults and interrupt
 Every FAULT response on core *c*, local or from a walk, overwrites that
 core's ``FAULT_INFO``, ``FAULT_VA`` and ``FAULT_GPA``, sets ``FAULT_INFO[8]``,
 increments ``FAULT_COUNT`` and sets ``IRQ_STATUS[1]``. ``FAULT_VA`` holds
-VA[49:12] of the lookup. ``FAULT_GPA`` has meaning only for a GUEST fault.
+VA[49:12] of the lookup. ``FAULT_GPA`` and ``FAULT_INFO[4]`` have meaning only
+for a GUEST fault.
 
 ``AXI_ERR_*`` hold the most recent read error until the next one or a reset.
 
@@ -1345,7 +1356,8 @@ one-command inbound register, and the engine starts the command from that
 register. The start is the accept of the remote command. While a command is
 held, ``s_xlink_ready`` is low and no flit of any type is taken, so a
 ``SYNC`` never passes a held command. ``s_xlink_ready`` is high again in the
-cycle after the start. For example, with the engine idle, an address flit
+cycle after the start. ``s_xlink_ready`` is low only during reset and while
+a command is held. For example, with the engine idle, an address flit
 handshaken in cycle *t* starts its command in cycle *t* + 3, and the next
 flit can be taken in cycle *t* + 4. The engine takes inbound commands ahead
 of its other sources, so a held command waits only for the end of the
@@ -1448,7 +1460,8 @@ acknowledged before the lookup's accept (or after reset, if there is none).
 A command covers a VS-stage or single-stage PTE for a lookup when it covers
 the lookup's context and address (scope table above). It covers a G-stage
 PTE for a lookup when it is of stage G or ALL, matches the VMID, and, with
-``addr_en``, its page range contains the GPA that the PTE translates.
+``addr_en``, its page range contains the GPA that the PTE translates. A
+G-stage command covers no VS-stage PTE.
 
 Some consequences:
 
@@ -1456,8 +1469,9 @@ Some consequences:
   the command covers and that was replaced before the command's accept.
 - A lookup accepted before the acknowledge may return the old or the new
   translation, even if its response comes later.
-- Any response delivered in a cycle after the acknowledge also follows the
-  rule for lookups accepted after it. The block guarantees this because hits
+- Any response delivered in a cycle after the acknowledge, or after the L1
+  broadcast of a global or remote command, also follows the rule for lookups
+  accepted after it. The block guarantees this because hits
   accepted earlier have all responded by then and covered walks were
   restarted. The L1s rely on it, because an L1 installs what it receives.
 - A PTE changed without a covering invalidation may be seen old or new.
@@ -1466,7 +1480,10 @@ Some consequences:
 
 Lookup and context write on one core
   Lookups accepted before the context write's handshake use the old context,
-  and lookups accepted after it use the new one.
+  and lookups accepted after it use the new one. A VMID names one G-stage
+  address space. Before a VMID is used with another hgatp root, a G-stage or
+  ALL command that covers the VMID must complete. Until then lookups may use
+  translations of the old root.
 
 Two misses to one page
   Two outstanding misses with the same VPN (VA[49:12]) and the same context
@@ -1483,7 +1500,8 @@ Miss and fill
   that makes the fill. A lookup accepted after it hits the new entry. Either
   way it gets the walk's translation, and no second walk starts. A fill
   under a tag that was retired in the meantime is dropped, and a fault
-  result makes no fill, so later lookups walk again.
+  result makes no fill, so a later lookup that does not attach to the walk
+  walks again.
 
 Fences from two cores
   The engine starts them one at a time and the order is free. Each is bounded
