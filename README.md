@@ -94,15 +94,15 @@ Top-level figures come from the default build against the memory model with 150-
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | on commit 9af52d7, pinned to six CPUs of a machine also running two layouts, a gate-level build and a two-CPU CI run: install 4 s, `lint-elab` 93 s, `test-cov` 1,742 s (6,263 s CPU, 90 of 90 tests), `qemu-ci` 27 s, and `coverage-ci` failed on two exclusion lines that the mended file fixes. In `formal-mutants` every default formal task passed (`xlink.both` 1,160 s), and the mutant rows were still running when this was written | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | 4,922 s (82 minutes), 9,654 s CPU, every step but `coverage-ci` passing. It ran on commit c6615df in a clean clone with an empty `HOME`, pinned to two CPUs of an 8-CPU machine whose other work was kept on the other six. `coverage-ci` failed on a moved exclusion line and two cover points of a test that stopped on the model, both mended since (verification plan, Continuous integration) | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit db93658, the tree before this one's slice input registers, inbound link register and new constraints, the run took 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC, with a peak of 2.1 GB in the flow's steps (the OpenSTA step was not measured). The figures below come from that run.
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL is this tree's, the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cells, standard cells and macros | | 740,647 | `make synth` |
-| Flops | | 100,183 | `make synth` |
+| Cells, standard cells and macros | | 746,137 | `make synth` |
+| Flops | | 100,574 | `make synth` |
 | fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
-| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +312.4 ps, inside the walker from its step context register to the VS-cache insert register | `make synth` |
-| Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data | `make synth` |
+| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +419.2 ps, inside the walker at its read queue count | `make synth` |
+| Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data, and -6.8 ps at the block output `s_core_req_ready` against its 50 ps hold | `make synth` |
 | Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (4.9 minutes, 7.5 GB) | `make gate-reset` |
 | `tb-smoke` in Verilator on the netlist | pass | not passed: Verilator was stopped after 38 minutes (7.0 GB) in one piece on an earlier netlist, and the build from unit libraries has not been run on a whole netlist (see Known issues) | `make gate-test` |
 | `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on commit db93658 with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown` and `abt_xbar`, and with each of the eight full-size slice netlists (`abt_slice` synthesized with its own `SLICE_ID`) in place of its own slice, in 12 runs of 5 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142, and their RTL has not changed since. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
@@ -121,7 +121,7 @@ None of the items below is a known data corruption or hang of the block.
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and on an earlier 735,855-cell netlist it was stopped after 38 minutes at 7.0 GB. `make gate-test` verilates and compiles each unit module as a library of its own, and on the netlist of commit db93658 its first build failed because Verilator escaped the double underscores of the uniquified module names in the names of its generated files (`dv/gate/build_blocks.sh` now gives each library its prefix). The second build was still running when this was written, so no verdict is given. In its place `make gate-units` passed `tb-smoke` with the netlist of every unit module of this RTL, each slice with its own `SLICE_ID`, one unit a run, except four small units that ran together. That leaves the glue logic in `abt_top` and the unit netlists working together without a gate-level test. |
-| open item | `make synth` | The figures are from commit db93658, before the slice input and compare-key registers and the inbound link register of this tree, and `make synth` has not been run on this tree. `make sta-abt_slice`, `make sta-abt_ltag_map`, `make sta-abt_scrubber` and `make sta-abt_shootdown` time the changed units before placement against the current constraints (Aberlour-TLB implementation, Results). The db93658 run took in a run of 2 hours 42 minutes on a fully loaded machine, 80% of the Yosys CPU time in ABC. The worst setup path (+312.4 ps) runs inside the walker, from its step context register to the VS-cache insert register. Hold fails by 30.6 ps only at direct flop-to-macro paths, all short by the 50 ps clock uncertainty, which the flow pads after clock tree synthesis. |
+| open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
 | open item | CI time | A whole `bash .ci/run` on two CPUs took 82 minutes and 161 CPU-minutes on commit c6615df (`test-cov` 90 CPU-minutes, its four top-level coverage builds about 48, and `formal-mutants` 66), inside the 115-minute budget but well over the half-hour aim, and the run on more CPUs is still limited by the builds and the longest proof. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), so the growth in the earlier figures came from the load of the machines they were taken on, and from `tb-random_remote_resets` (282 s of CPU). The testbench classes are now compiled in groups (`--output-groups 24`), which cut each coverage model's compile from 910 s to 755 s of CPU (verification plan, Continuous integration). |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). With the testbench classes compiled in groups, M14 and M31 built in 64 s and 67 s of CPU, with 245 of their 250 compiles served (`make mutants-ci` with `MUTANT_FILTER`, pinned to two CPUs of a loaded machine). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
