@@ -18,6 +18,7 @@ module abt_ltag_map_sva (
     input wire [`ABT_NLTAG-1:0] retired_reg,
     input wire [`ABT_NLTAG-1:0] swept_reg,
     input wire [`ABT_NLTAG-1:0] hold_now,
+    input wire [`ABT_NLTAG-1:0] hit_vec,
     input wire [`ABT_NLTAG-1:0] alloc_vec,
     input wire [`ABT_NLTAG-1:0] evict_cand,
     input wire [`ABT_NLTAG-1:0] evict_vec,
@@ -30,7 +31,9 @@ module abt_ltag_map_sva (
     input wire evict_valid_reg,
     input wire sel_claim,
     input wire [`ABT_NCORE-1:0] claim_reg,
+    input wire [`ABT_NCORE-1:0] wait_reg,
     input wire [`ABT_NCORE-1:0] sel_port_reg,
+    input wire tag_wait,
     input wire [`ABT_NLTAG-1:0] sweep_mask,
     input wire [`ABT_NLTAG-1:0] rt_mask,
     input wire [`ABT_NLTAG*`ABT_KEY_W-1:0] key_flat
@@ -139,24 +142,80 @@ module abt_ltag_map_sva (
   end
 
   // Wait for a tag: two urgent sweeps of 258 cycles under full load, and 84
-  // cycles to retire a tag and hand out the freed ones. Cycles in which the
-  // running sweep is past 258 are left out, because a sweep slowed by fills
-  // and probes stretches the limit by as much, and the scrubber's own checker
-  // bounds it.
+  // cycles to retire a tag and hand out the freed ones. A sweep is urgent
+  // while a port waits. Its cycles after 258 urgent ones in a row are left
+  // out, because each fill or probe slot lengthens it by one and the
+  // scrubber's own checker bounds it.
   localparam integer URGENT_SWEEP = 258;
   localparam integer TAG_WAIT_LIMIT = 600;
   integer sweep_age;
   integer tag_wait_count[NPORT];
+  integer tag_wait_limit[NPORT];
   wire sweep_late;
 
   assign sweep_late = sweep_mask != '0 && sweep_age >= URGENT_SWEEP;
 
+  // A tag held past the end of its sweep stays RETIRED until the holder lets
+  // go. Such cycles are left out only while they leave the port short, that
+  // is, while the FREE tags and the unheld tags it counts on are fewer than
+  // the ports served before it, plus one. A port counts on the tags RETIRED
+  // from its first waiting cycle to its own claim's retirement. Older claims
+  // are served before a claim. A port without a claim takes only spare tags,
+  // in round-robin order, so every other waiting port may go first.
+  reg [NTAG-1:0] hold_last;
+  reg [NTAG-1:0] counted[NPORT];
+  wire [NTAG-1:0] held_back;
+  wire [NPORT-1:0] claim_set;
+  reg [NPORT-1:0] hold_short;
+  integer need;
+  integer supply;
+
+  assign held_back = retired_reg & swept_reg & hold_last;
+  assign claim_set = claim_reg & claim_last & rv_req;
+
+  always @(*) begin
+    for (int p = 0; p < NPORT; p++) begin
+      need = 1;
+      for (int q = 0; q < NPORT; q++) begin
+        if (q != p && rv_req[q] && !rv_ack[q] && (claim_set[q] ? !claim_set[p] ||
+            claim_began[q] < claim_began[p] : !claim_set[p] && wait_reg[q]))
+          need = need + 1;
+      end
+      supply = $countones(ltag_free) + $countones(counted[p] & retired_reg & ~held_back);
+      hold_short[p] = (counted[p] & held_back) != '0 && supply < need;
+    end
+  end
+
+  // A tag retired in the cycle it is handed out sends the port back to wait
+  // for the next sweep, and a claim keeps its place, so the ports whose
+  // claims are behind it (or have not begun) wait a sweep longer too.
+  wire handout_ret;
+  reg [NPORT-1:0] handout_late;
+
+  assign handout_ret = sel_live && (hit_vec & ret_mask) != '0;
+
+  always @(*) begin
+    for (int p = 0; p < NPORT; p++) begin
+      handout_late[p] = handout_ret && rv_req[p] && (sel_port_reg[p] || ((sel_port_reg & claim_set) != '0
+          && !(claim_set[p] && claim_began[p] < sel_began)));
+    end
+  end
+
   always @(posedge clk) begin
-    if (!rst_n || sweep_mask == '0) sweep_age <= 0;
+    hold_last <= rst_n ? hold_now : '0;
+    if (!rst_n || sweep_mask == '0 || !tag_wait) sweep_age <= 0;
     else sweep_age <= sweep_age + 1;
-    for (i = 0; i < NPORT; i = i + 1) begin
-      if (!rst_n || !rv_req[i] || rv_ack[i]) tag_wait_count[i] <= 0;
-      else if (!sweep_late) tag_wait_count[i] <= tag_wait_count[i] + 1;
+    for (int p = 0; p < NPORT; p++) begin
+      if (!rst_n || !rv_req[p] || rv_ack[p]) begin
+        tag_wait_count[p] <= 0;
+        tag_wait_limit[p] <= TAG_WAIT_LIMIT;
+        counted[p] <= '0;
+      end else begin
+        if (!sweep_late && !hold_short[p]) tag_wait_count[p] <= tag_wait_count[p] + 1;
+        if (handout_late[p]) tag_wait_limit[p] <= tag_wait_limit[p] + URGENT_SWEEP;
+        counted[p] <= (counted[p] & ~ltag_free) | (claim_set[p] ? '0 : retired_reg | ret_mask)
+            | (handout_late[p] ? ret_mask : '0);
+      end
     end
   end
 
@@ -219,7 +278,7 @@ module abt_ltag_map_sva (
   generate
     for (genvar p = 0; p < NPORT; p = p + 1) begin : g_wait
       a_tag_wait_limit :
-      assert property (tag_wait_count[p] <= TAG_WAIT_LIMIT);
+      assert property (tag_wait_count[p] <= tag_wait_limit[p]);
     end
   endgenerate
 

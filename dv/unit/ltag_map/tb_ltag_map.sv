@@ -17,7 +17,9 @@ module tb_ltag_map #(
   // The scrubber model takes a fixed time per sweep. Claims are answered
   // oldest first, so a waiting port needs the sweep in progress when it
   // evicts and one more, plus up to 84 cycles to evict and to hand the freed
-  // tags out.
+  // tags out. A cycle in which no tag is FREE and a tag that its sweep has
+  // passed is still held does not count. The engine model picks its tag a
+  // cycle ahead, so it never retires a tag in the cycle it is handed out.
   localparam int SWEEP_CYCLES = 64;
   localparam int SWEEP_PERIOD = SWEEP_CYCLES + 2;
   localparam int HANDOUT_CYCLES = 84;
@@ -27,6 +29,7 @@ module tb_ltag_map #(
   localparam int CONTEXTS = 48;
   localparam int RACE_OFFSETS = 8;
   localparam int RANDOM_CYCLES = 40000;
+  localparam int HOLD_CYCLES = 2000;
   localparam string NAME = "ltag_map";
 
   logic clk = 1'b0;
@@ -97,6 +100,7 @@ module tb_ltag_map #(
   bit traffic;
   int engine_rate;
   logic [NTAG-1:0] pinned;
+  int retire_tag;
   longint ack_cycle[NPORT];
   longint cycle;
   longint acks;
@@ -117,6 +121,33 @@ module tb_ltag_map #(
       rv_req[p] = request[p];
       rv_key[p*KEY_W+:KEY_W] = key_of(context_id[p]);
       for (int t = 0; t < NTAG; t++) port_hold[p*NTAG+t] = held[p] && held_tag[p] == t;
+    end
+  end
+
+  // Tags held past their sweep, from the retirements and the sweep model
+  logic [NTAG-1:0] retired_seen;
+  logic [NTAG-1:0] swept_seen;
+  logic [NTAG-1:0] held_last;
+  logic [NTAG-1:0] held_now;
+  logic hold_wait;
+
+  always_comb begin
+    held_now = miss_hold;
+    for (int u = 0; u < NSLICE; u++) held_now |= slice_hold[u*NTAG+:NTAG];
+    for (int p = 0; p < NPORT; p++) held_now |= port_hold[p*NTAG+:NTAG];
+  end
+
+  assign hold_wait = ltag_free == '0 && (retired_seen & swept_seen & held_last) != '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retired_seen <= '0;
+      swept_seen <= '0;
+      held_last <= '0;
+    end else begin
+      retired_seen <= (retired_seen | ret_mask) & ~ltag_free;
+      swept_seen <= (swept_seen | (sweep_done ? sweep_taken : '0)) & ~ltag_free;
+      held_last <= held_now;
     end
   end
 
@@ -149,8 +180,8 @@ module tb_ltag_map #(
         end else begin
           if (held[p] && ret_mask[held_tag[p]]) held[p] <= 1'b0;
           if (request[p]) begin
-            waited[p] <= waited[p] + 1;
-            if (waited[p] == ACK_BOUND)
+            if (!hold_wait) waited[p] <= waited[p] + 1;
+            if (!hold_wait && waited[p] == ACK_BOUND)
               fail($sformatf("port %0d waits more than %0d cycles for a tag", p, ACK_BOUND));
           end else if (idle[p] > 0) begin
             idle[p] <= idle[p] - 1;
@@ -194,7 +225,11 @@ module tb_ltag_map #(
     rt_mask <= '0;
     miss_hold <= pinned;
     slice_hold <= '0;
-    if (rst_n && engine_rate != 0 && $urandom_range(999, 0) < engine_rate) begin
+    if (rst_n && retire_tag >= 0) begin
+      rt_mask[retire_tag] <= 1'b1;
+      rt_valid <= 1'b1;
+      retire_tag <= -1;
+    end else if (rst_n && engine_rate != 0 && $urandom_range(999, 0) < engine_rate) begin
       int t = $urandom_range(NTAG - 1, 0);
       if (ltag_active[t]) begin
         rt_mask[t] <= 1'b1;
@@ -214,6 +249,7 @@ module tb_ltag_map #(
     traffic = 1'b0;
     engine_rate = 0;
     pinned = '0;
+    retire_tag = -1;
     for (int p = 0; p < NPORT; p++) begin
       request[p] = 1'b0;
       context_id[p] = 0;
@@ -313,6 +349,47 @@ module tb_ltag_map #(
     pinned = '0;
   endtask
 
+  // A miss holds a tag when the engine retires it, just after a port retired
+  // another for a new context. The port must be answered in time while the
+  // held tag stays RETIRED. The miss keeps the tag for longer than the
+  // checker's 600-cycle limit, which must still see a port left waiting.
+  task automatic hold_elsewhere();
+    int held_tag_id;
+    reset_all();
+    for (int id = 0; id < NTAG; id++) begin
+      resolve(0, 100 + id);
+      if (id == 0) held_tag_id = held_tag[0];
+    end
+    pinned[held_tag_id] = 1'b1;
+    repeat (2) @(negedge clk);
+    context_id[1] = 500;
+    waited[1] = 0;
+    request[1] = 1'b1;
+    while (ret_mask == '0 && request[1]) @(negedge clk);
+    repeat (2) @(negedge clk);
+    retire_tag = held_tag_id;
+    repeat (ACK_BOUND) @(negedge clk);
+    if (request[1]) fail("a held tag retired by the engine kept a new context waiting");
+    repeat (HOLD_CYCLES - ACK_BOUND) @(negedge clk);
+    pinned = '0;
+  endtask
+
+  // Every tag is held by a miss, so the port retires a held one, which stays
+  // RETIRED after its sweep until the miss lets go
+  task automatic hold_all();
+    reset_all();
+    for (int id = 0; id < NTAG; id++) resolve(0, 100 + id);
+    pinned = '1;
+    repeat (2) @(negedge clk);
+    context_id[2] = 600;
+    waited[2] = 0;
+    request[2] = 1'b1;
+    repeat (HOLD_CYCLES) @(negedge clk);
+    if (!request[2]) fail("a port got a tag while every tag was held");
+    pinned = '0;
+    while (request[2] && waited[2] < ACK_BOUND) @(negedge clk);
+  endtask
+
   initial begin
     void'($urandom(SEED));
     cycle = 0;
@@ -321,6 +398,8 @@ module tb_ltag_map #(
     for (int offset = 0; offset < RACE_OFFSETS; offset++) freed_tag_race(offset);
     claim_order();
     evict_unheld();
+    hold_elsewhere();
+    hold_all();
 
     // Eight ports switching among more contexts than tags, with retirements
     reset_all();
