@@ -92,6 +92,23 @@ Invariants
        seen so far from ``m_axi_arvalid`` to the R handshake of a read,
        counting reads still outstanding at their age, and never less than
        the memory model's 150 cycles.
+   * - A lookup whose context has no local tag gets one within the tag wait
+       bound of the interface specification (Local tag waits)
+     - ``a_tag_wait_limit`` in the tag map checker, per core port, from the
+       cycle the port asks the map for a tag to the cycle it gets one. The
+       limit is 600 cycles, plus 258 for each tag retired in the cycle it is
+       handed out to the port or to a claim ahead of it. The count leaves
+       out the cycles in which the running sweep has been urgent for more
+       than 258 cycles in a row, and the cycles in which tags that the port
+       counts on are held past the end of their sweep while the FREE tags
+       and the unheld tags it counts on are fewer than the ports served
+       before it, plus one. A port counts on the tags retired from its first
+       waiting cycle to the retirement for its own claim, which include
+       those of every older claim. A map that keeps a port waiting while
+       those tags have no holder fails the assertion, whatever other tags a
+       slow miss holds. In the tag-map unit testbench a miss holds every tag
+       for 2,000 cycles while a port waits, and a miss holds a tag that the
+       engine retires while another port waits for its own.
    * - A hit or local answer arrives exactly three cycles after its accept
      - Model, on every response with ``hit`` = 1
    * - At most one way or superpage entry hits
@@ -1351,6 +1368,24 @@ each copy was built and run with the tests named below.
      - ``tb-ctxw_ordering`` fails with the core request monitor's message
        (core 3, ready low in cycle 657 for a context write).
        ``tb-smoke`` and ``tb-random_single`` pass.
+   * - The tag map keeps a swept tag that nothing holds RETIRED while any
+       port waits
+     - ``abt_ltag_map.v``: ``assign free_now = retired_reg & swept_reg &
+       ~hold_reg;``
+     - ``assign free_now = retired_reg & swept_reg & ~hold_reg &
+       ~{NTAG{tag_wait}};``
+     - ``tb-tag_exhaustion`` fails with ``a_tag_wait_limit`` (core 4, cycle
+       3,439), the only assertion that fires. In ``test-ltag_map`` the
+       bench's own bound fails first, and ``a_tag_wait_limit`` fires in
+       ``hold_elsewhere`` (port 1, cycle 4,939).
+   * - A claiming port never takes a FREE tag
+     - ``abt_ltag_map.v``: ``assign can_alloc = sel_claim ? sel_first &
+       |free_vec : spare_free;``
+     - ``assign can_alloc = sel_claim ? 1'b0 : spare_free;``
+     - ``test-ltag_map`` fails with ``a_claim_serve`` (cycle 206). With that
+       assertion also taken out of the copy's checker, ``a_tag_wait_limit``
+       fires in ``hold_elsewhere`` (port 1, cycle 4,939), while the tag that
+       the engine retired is still held by a miss.
 
 Continuous integration
 ----------------------
