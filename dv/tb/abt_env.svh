@@ -219,9 +219,11 @@ class abt_env;
   endtask
 
   // Memory timing, and the miss bound that follows from it
-  function void set_memory(int arready_pct, int extra_max, bit reorder, int error_permille = 0);
-    int longest = MEM_LATENCY + extra_max + 32;
+  function void set_memory(int arready_pct, int extra_max, bit reorder, int error_permille = 0,
+                           int latency = MEM_LATENCY);
+    int longest = latency + extra_max + 32;
     mem.arready_pct = arready_pct;
+    mem.latency = latency;
     mem.extra_max = extra_max;
     mem.reorder = reorder;
     mem.error_permille = error_permille;
@@ -230,7 +232,7 @@ class abt_env;
   endfunction
 
   function int walk_limit();
-    return 24 * (MEM_LATENCY + mem.extra_max + 32 + 32);
+    return 24 * (mem.latency + mem.extra_max + 32 + 32);
   endfunction
 
   task at(longint cycle);
