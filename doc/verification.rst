@@ -20,9 +20,9 @@ assertions on. It contains these behavioral models:
   outstanding, installs every translation it receives and applies the L1
   broadcast and its own fences as the specification requires.
 - A memory model holding page tables built by the testbench page-table
-  generator. It answers each read 150 cycles after the AR handshake, out of
-  order across IDs, with optional random AR and R backpressure and injected
-  error responses.
+  generator. It answers each read 150 cycles after the AR handshake (a test
+  can set a longer latency), out of order across IDs, with optional random AR
+  and R backpressure and injected error responses.
 - An OS and hypervisor agent that edits PTEs in the memory model and then
   issues local fences on a core or global commands over AXI4-Lite.
 - A remote cluster on the link, with its own engine model, random flit
@@ -294,6 +294,16 @@ Corner cases of the requirements
    * - ``scrub_sweep_urgent``
      - As ``scrub_sweep_idle`` while the seven other cores each present a
        lookup to their own slice in every cycle, so the sweep is urgent
+   * - ``tag_wait_slow_memory``
+     - The memory answers each read 2,500 cycles after its AR handshake.
+       Each core in turn switches to four new contexts and leaves one miss
+       outstanding in each, so all 32 tags are ACTIVE and held by misses.
+       200 cycles later core 0 switches to a 33rd context and holds a lookup
+       presented. Every lookup must get exactly one answer, the one the model
+       predicts. The waiting lookup must be accepted after a miss that holds
+       an unused tag has been answered, and within the tag wait bound counted
+       from the last such answer, with a cycle for each fill. It also runs on
+       the ``min`` build.
    * - ``alloc_at_fence_start``
      - A core switches to a new context under the ASID or VMID of a fence
        from another core, from eight cycles before the fence is presented to
@@ -450,9 +460,9 @@ Each of the four builds (``default``, ``nog``, ``nolink`` and ``min`` in the
 make targets) runs the smoke test, ``reg_reset_values`` and a short random
 test. The ``nolink`` build also runs ``reg_w1c_irq``, ``reg_done_count``,
 the shootdown bound, the first-cycle and reset-output tests and
-``global_under_load``, and the ``nog`` build also runs
-``bare_combinations``. The other register tests run on the default build
-only.
+``global_under_load``, the ``nog`` build also runs ``bare_combinations``,
+and the ``min`` build also runs ``tag_wait_slow_memory``. The other register
+tests run on the default build only.
 
 On ``nog`` the smoke test checks that a V=1 lookup gets an access fault and
 that HFENCE fences complete. On ``nolink`` every test fails if a link output

@@ -1489,6 +1489,7 @@ class abt_tests;
       "tag_exhaustion": tag_exhaustion(env);
       "scrub_sweep_idle": abt_tests_tags::scrub_sweep(env, 1'b0);
       "scrub_sweep_urgent": abt_tests_tags::scrub_sweep(env, 1'b1);
+      "tag_wait_slow_memory", "tag_wait_slow_memory_min": abt_tests_tags::tag_wait_slow_memory(env);
       "alloc_at_fence_start": abt_tests_window::alloc_at_fence_start(env);
       "cold_nested_reads": cold_nested_reads(env);
       "warm_nested_miss": warm_nested_miss(env);

@@ -221,6 +221,123 @@ class abt_tests_tags;
     end
   endtask
 
+  // Every local tag is held by a miss on slow memory when a new context arrives. The port must
+  // retire a held tag, and that tag comes back only when its miss is answered, so the wait is the
+  // holder's walk and then the tag wait bound.
+  static task automatic tag_wait_slow_memory(abt_env env);
+    localparam int LATENCY = 2500;
+    localparam int CONTEXTS_PER_CORE = 4;
+    localparam int HOLD_CYCLES = 200;
+    localparam bit [11:0] OFFSET = 12'h3c8;
+    abt_space spaces[$];
+    abt_item looks[$];
+    int cores[$];
+    abt_item candidates[$];
+    abt_space next;
+    abt_item look;
+    int free;
+    int early = 0;
+    int fills;
+    longint start;
+    longint first_answer = -1;
+    longint last_answer = -1;
+    longint wait_cycles;
+    longint held_cycles;
+    longint bound;
+    longint answer_max = 0;
+    // 32 misses share sixteen walk contexts, so a miss may wait for a whole walk before its own
+    longint answer_limit;
+
+    env.set_memory(100, 0, 0, 0, LATENCY);
+    answer_limit = 2 * env.walk_limit();
+    foreach (env.cores[c]) env.cores[c].gap_pct = 0;
+
+    // Four fresh contexts per core, each left with one outstanding miss
+    for (int c = 0; c < NCORE; c++)
+      for (int j = 0; j < CONTEXTS_PER_CORE; j++) begin
+        abt_space s = shared_space(env);
+        abt_item it = abt_item::lookup(slice_va(SHARED_VA, (c * CONTEXTS_PER_CORE + j) % 8, 0) + OFFSET, 1'b0);
+        env.put(c, abt_item::ctxw(`ABT_CSR_SATP, s.satp));
+        env.put(c, it);
+        start = env.now;
+        while (!it.accepted && env.now - start < 1000) env.tick();
+        env.expect_true(it.accepted, $sformatf("core %0d: lookup in context %0d not accepted with tags FREE", c, j));
+        spaces.push_back(s);
+        looks.push_back(it);
+        cores.push_back(c);
+      end
+
+    start = env.now;
+    free_tags(env, free);
+    while (env.now < start + HOLD_CYCLES) env.tick();
+    foreach (looks[i]) if (looks[i].done) early++;
+    env.expect_true(free == 0, $sformatf("%0d local tags FREE with 32 contexts in use", free));
+    env.expect_true(early == 0, $sformatf("testbench: %0d misses answered before the new context", early));
+
+    // Core 0 switches, so its four contexts and the older three of every other core are unused
+    foreach (looks[i])
+      if (cores[i] == 0 || i % CONTEXTS_PER_CORE != CONTEXTS_PER_CORE - 1) candidates.push_back(looks[i]);
+
+    next = shared_space(env);
+    look = abt_item::lookup(slice_va(SHARED_VA, 0, 0) + OFFSET, 1'b0);
+    $display("[%0d] all 32 tags held by misses, core 0 switches to a 33rd context", env.now);
+    env.put(0, abt_item::ctxw(`ABT_CSR_SATP, next.satp));
+    env.put(0, look);
+    start = env.now;
+    while (!look.accepted && env.now - start < answer_limit + TAG_WAIT_CYCLES + looks.size()) env.tick();
+    spaces.push_back(next);
+    looks.push_back(look);
+    cores.push_back(0);
+    foreach (looks[i]) env.wait_item(looks[i], int'(answer_limit));
+    env.drain();
+
+    // One answer each, as the model predicts
+    foreach (looks[i]) begin
+      abt_item it = looks[i];
+      abt_outcome_t want = abt_tests::predict(env, cores[i], spaces[i], it.req.addr);
+      if (!it.done || it.dropped) continue;
+      env.expect_true(!it.rsp.hit && abt_xlate::fits(want, it.rsp),
+                      $sformatf("core %0d va %h: got %s, expected a miss answered with %s", cores[i], it.req.addr,
+                                rsp_str(it.rsp), outcome_str(want)));
+      if (i < looks.size() - 1 && it.t_rsp - it.t_acc > answer_max) answer_max = it.t_rsp - it.t_acc;
+    end
+    env.expect_true(env.model.responses == looks.size(),
+                    $sformatf("%0d responses to %0d lookups", env.model.responses, looks.size()));
+    env.expect_true(answer_max <= answer_limit,
+                    $sformatf("a miss answered %0d cycles after its accept, bound %0d", answer_max, answer_limit));
+    if (!look.accepted) begin
+      env.fail($sformatf("lookup in the 33rd context not accepted in %0d cycles", env.now - look.t_present));
+      return;
+    end
+
+    // The retired tag is one of the unused ones, so its holder is answered within their answers
+    foreach (candidates[i]) begin
+      if (!candidates[i].done) continue;
+      if (first_answer < 0 || candidates[i].t_rsp < first_answer) first_answer = candidates[i].t_rsp;
+      if (candidates[i].t_rsp > last_answer) last_answer = candidates[i].t_rsp;
+    end
+    wait_cycles = look.t_acc - look.t_present;
+    held_cycles = last_answer > look.t_present ? last_answer - look.t_present : 0;
+    fills = fills_in(looks, look.t_present, look.t_acc);
+    bound = held_cycles + TAG_WAIT_CYCLES + fills;
+    $display("[%0d] lookup presented %0d, accepted %0d, waited %0d; unused holders answered from %0d to %0d", env.now,
+             look.t_present, look.t_acc, wait_cycles, first_answer, last_answer);
+
+    env.expect_true(look.t_acc > first_answer,
+                    $sformatf("lookup accepted at %0d, before any miss holding a tag was answered (first at %0d)",
+                              look.t_acc, first_answer));
+    env.expect_true(wait_cycles >= SWEEP_SETS,
+                    $sformatf("new context got a tag after %0d cycles, shorter than a sweep", wait_cycles));
+    env.expect_true(wait_cycles <= bound,
+                    $sformatf("lookup waited %0d cycles for a tag, bound %0d = %0d to the last answer + %0d + %0d fills",
+                              wait_cycles, bound, held_cycles, TAG_WAIT_CYCLES, fills));
+    env.figure($sformatf("%s_wait_cycles", env.name), $sformatf("%0d", wait_cycles));
+    env.figure($sformatf("%s_wait_bound_cycles", env.name), $sformatf("%0d", bound));
+    env.figure($sformatf("%s_first_holder_answer_cycles", env.name), $sformatf("%0d", first_answer - look.t_present));
+    env.figure($sformatf("%s_last_holder_answer_cycles", env.name), $sformatf("%0d", last_answer - look.t_present));
+    env.figure($sformatf("%s_miss_answer_max_cycles", env.name), $sformatf("%0d", answer_max));
+  endtask
+
   // Walk answers of one slice in a window, so at most the fills that slice took then
   static function int fills_in(abt_item looks[$], longint from, longint to);
     int per_slice[8];

@@ -128,6 +128,8 @@ $(eval $(call tb_test,link_staggered_resets,default,703))
 $(eval $(call tb_test,hit_at_engine_start,default,801))
 $(eval $(call tb_test,random_remote_resets,default,802))
 $(eval $(call tb_test,probe_behind_fill,default,901))
+$(eval $(call tb_test,tag_wait_slow_memory,default,1001))
+$(eval $(call tb_test,tag_wait_slow_memory_min,min,1002))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
