@@ -105,7 +105,7 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 | Worst setup slack, slow corner, 400 MHz | 0 ps or more | +419.2 ps, inside the walker at its read queue count | `make synth` |
 | Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data, and -6.8 ps at the block output `s_core_req_ready` against its 50 ps hold | `make synth` |
 | Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (4.9 minutes, 7.5 GB) | `make gate-reset` |
-| `tb-smoke` in Verilator on the netlist | pass | not passed: Verilator was stopped after 38 minutes (7.0 GB) in one piece on an earlier netlist, and the build from unit libraries has not been run on a whole netlist (see Known issues) | `make gate-test` |
+| `tb-smoke` in Verilator on the netlist | pass | pass on the commit edb1d28 netlist, 48 responses (25 hits, 23 misses), 193 reads, with each of the 24 unit modules verilated and compiled as a library of its own, in 67 minutes (31 minutes of user CPU, two library builds at a time, peak memory not measured) | `make gate-test` |
 | `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on commit db93658 with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown` and `abt_xbar`, and with each of the eight full-size slice netlists (`abt_slice` synthesized with its own `SLICE_ID`) in place of its own slice, in 12 runs of 5 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142, and their RTL has not changed since. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
@@ -121,7 +121,6 @@ None of the items below is a known data corruption or hang of the block.
 | open item | `make pnr` | `make pnr-check` fails, because most units have not been laid out with this tree and the current constraints. With them, `abt_core_port` (+4.5 ps setup at the slow corner), `abt_xbar` (+18.2 ps), `abt_scrubber` (+99.5 ps, laid out again with the sweep start splits), `abt_pte_port` (+385.4 ps) and `abt_xlink` with its inbound register (+74.9 ps) have passed. The tag map's first layout stood at -721.8 ps after clock tree synthesis on `sweep_need`, a feed-through from the engine and the scrubber that no split named. The splits are now in `syn/constraint.sdc`, and the map's second layout had not finished when this was written. `abt_shootdown` missed its restart-mask split by 20.1 ps after global routing on an earlier tree and has +26.7 ps before placement on this one (`make sta-abt_shootdown`). `abt_miss_table`, `abt_slice`, `abt_walker`, `abt_walk_cache_g`, `abt_walk_cache_vs` and `abt_cmd_regs` have not been laid out with this tree and these constraints, and `abt_cmd_regs` ran out of memory in detailed routing on an earlier one. The slice and the reduced miss table need 11 to 15 GB each in detailed routing, so they run alone on a quiet machine and take hours. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
-| open item | `make gate-test` | The gate-level test has not passed on a whole netlist. Verilator 5.052 cannot take the netlist in one piece, because its inlining step spends time in proportion to the square of the instance count of each cell type before it inlines anything (Aberlour-TLB implementation, Gate-level checks), and on an earlier 735,855-cell netlist it was stopped after 38 minutes at 7.0 GB. `make gate-test` verilates and compiles each unit module as a library of its own, and on the netlist of commit db93658 its first build failed because Verilator escaped the double underscores of the uniquified module names in the names of its generated files (`dv/gate/build_blocks.sh` now gives each library its prefix). The second build was still running when this was written, so no verdict is given. In its place `make gate-units` passed `tb-smoke` with the netlist of every unit module of this RTL, each slice with its own `SLICE_ID`, one unit a run, except four small units that ran together. That leaves the glue logic in `abt_top` and the unit netlists working together without a gate-level test. |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
 | open item | CI time | A whole `bash .ci/run` on two CPUs took 82 minutes and 161 CPU-minutes on commit c6615df (`test-cov` 90 CPU-minutes, its four top-level coverage builds about 48, and `formal-mutants` 66), inside the 115-minute budget but well over the half-hour aim, and the run on more CPUs is still limited by the builds and the longest proof. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), so the growth in the earlier figures came from the load of the machines they were taken on, and from `tb-random_remote_resets` (282 s of CPU). The testbench classes are now compiled in groups (`--output-groups 24`), which cut each coverage model's compile from 910 s to 755 s of CPU (verification plan, Continuous integration). |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). With the testbench classes compiled in groups, M14 and M31 built in 64 s and 67 s of CPU, with 245 of their 250 compiles served (`make mutants-ci` with `MUTANT_FILTER`, pinned to two CPUs of a loaded machine). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
