@@ -257,7 +257,11 @@ A finished walk stays matchable until its fill is written and every lookup
 accepted before the fill write has been compared against it, so a lookup that
 read the set just before the fill merges instead of walking again. A context
 frees only in a cycle in which no miss attaches to it, and an attach in that
-cycle keeps it answering.
+cycle keeps it answering. One context frees per cycle, picked round-robin
+among the contexts ready to free, so a ready context frees within sixteen
+cycles even while walks that fault at their first step finish in every cycle.
+Until it frees, a context still counts toward its core's cap and holds its
+local tag.
 
 Warm walk budget, from the lookup's accept (cycle 0) to its response, with the
 150-cycle memory model. The limit is 150 + 16 = 166.

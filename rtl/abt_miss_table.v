@@ -453,12 +453,12 @@ module abt_miss_table (
 
   // Fill tracking and context free
 
-  reg [  NCTX-1:0] fill_done;
-  reg [  NCTX-1:0] settled;
-  reg [  NCTX-1:0] free_ready;
-  reg [  NCTX-1:0] free;
-  reg [ NCORE-1:0] release_walk;
-  reg [NENTRY-1:0] still_new;
+  reg  [  NCTX-1:0] fill_done;
+  reg  [  NCTX-1:0] settled;
+  reg  [  NCTX-1:0] free_ready;
+  wire [  NCTX-1:0] free;
+  reg  [ NCORE-1:0] release_walk;
+  reg  [NENTRY-1:0] still_new;
 
   always @(*) begin
     for (k = 0; k < NCTX; k = k + 1) begin
@@ -481,11 +481,23 @@ module abt_miss_table (
       free_ready[k] = ctx_state_reg[k] == CTX_ANSWER && !ctx_attached[k] && !ctx_hit[k] &&
           !marked[k] && ctx_fills_reg[k] == 3'd0 && !fill_done[k] && settled[k];
     end
+  end
 
-    // One context frees per cycle, which keeps the owner counts simple.
-    for (k = 0; k < NCTX; k = k + 1) begin
-      free[k] = free_ready[k] && !(|(free_ready & ({NCTX{1'b1}} >> (NCTX - k))));
-    end
+  // One context frees per cycle, which keeps the owner counts simple. The
+  // pick is round-robin because quick walks in low contexts would otherwise
+  // hold a higher one off, and a held context still counts against its
+  // owner's cap and holds its tag.
+  abt_rr_arbiter #(
+      .N(NCTX)
+  ) u_free_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(free_ready),
+      .advance(1'b1),
+      .grant(free)
+  );
+
+  always @(*) begin
     for (c = 0; c < NCORE; c = c + 1) begin
       release_walk[c] = 1'b0;
       for (k = 0; k < NCTX; k = k + 1) begin
