@@ -714,9 +714,11 @@ lookup pipeline gained its input register.
      - Every response answers an outstanding miss of its own core and ID
        with a fresh translation of its own page and tag. A walk goes only to
        a free walker context, a context never frees with a miss attached or
-       attaching, and a core owns at most the cap. The arrival order is total,
-       so the oldest eligible miss is unique. Run at two cores, two IDs and
-       two contexts with a cap of 1, and at three contexts with a cap of 2.
+       attaching, and a core owns at most the cap. One context frees per
+       cycle, and a context ready to free is freed within as many cycles as
+       there are contexts. The arrival order is total, so the oldest
+       eligible miss is unique. Run at two cores, two IDs and two contexts
+       with a cap of 1, and at three contexts with a cap of 2.
      - smtbmc yices, k-induction of depth 3, unbounded
      - PASS
      - 9 s

@@ -52,6 +52,7 @@ module abt_miss_table_sva #(
     input logic [2:0] ctx_marks_reg[NCTX],
     input logic [2:0] ctx_fills_reg[NCTX],
     input logic [2:0] owned_reg[NCORE],
+    input logic [NCTX-1:0] free_ready,
     input logic [NCTX-1:0] free,
     input logic [`ABT_ID_W:0] queue_count_reg[NCORE],
     input logic [NCORE-1:0] queue_push,
@@ -135,6 +136,24 @@ module abt_miss_table_sva #(
     end
   end
 
+  // Cycles each context has been ready to free without being freed
+  int unsigned release_wait[NCTX];
+  int unsigned release_wait_max;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NCTX; k++) release_wait[k] <= 0;
+      release_wait_max <= 0;
+    end else begin
+      for (int k = 0; k < NCTX; k++) begin
+        release_wait[k] <= free_ready[k] && !free[k] ? release_wait[k] + 1 : 0;
+        if (free[k] && release_wait[k] > release_wait_max) release_wait_max <= release_wait[k];
+      end
+    end
+  end
+
+  final $display("FIGURE miss_release_wait_max=%0d", release_wait_max);
+
   // Registered copies for the loops below, which must not use sampled
   // functions (Verilator 5.052 evaluates some of them wrongly there)
   logic [NCORE-1:0] wr_wait_q;
@@ -213,6 +232,13 @@ module abt_miss_table_sva #(
       assert property (ws_valid && ws_ctx == k |-> !in_walker[k]);
       a_free_unattached :
       assert property (free[k] |-> ctx_state_reg[k] == CTX_ANSWER && ctx_fills_reg[k] == 3'd0);
+
+      // A context ready to free is freed within NCTX cycles, whatever the
+      // other contexts do, so a finished walk stops counting against the cap.
+      a_free_in_time :
+      assert property (free_ready[k] |-> release_wait[k] < NCTX);
+      c_free_waited :
+      cover property (free[k] && release_wait[k] >= 4);
 
       // A context that filled must outlive every miss that could have read
       // the set before the fill.
@@ -314,6 +340,7 @@ bind abt_miss_table abt_miss_table_sva u_sva (
     .ctx_marks_reg(ctx_marks_reg),
     .ctx_fills_reg(ctx_fills_reg),
     .owned_reg(owned_reg),
+    .free_ready(free_ready),
     .free(free),
     .queue_count_reg(queue_count_reg),
     .queue_push(queue_push),

@@ -66,6 +66,7 @@ module miss_table_formal #(
     input logic [`ABT_ID_W-1:0] response_id_reg[NCORE],
     input logic [`ABT_CTX_W-1:0] response_ctx_reg[NCORE],
     input logic [`ABT_LTAG_W-1:0] response_ltag_reg[NCORE],
+    input logic [NCTX-1:0] free_ready,
     input logic [NCTX-1:0] free,
     input logic [NCTX-1:0] ctx_hit
 );
@@ -157,6 +158,16 @@ module miss_table_formal #(
     end
   end
 
+  // Cycles each context has been ready to free without being freed
+  logic [3:0] release_wait_reg[NCTX];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NCTX; k++) begin
+      if (!rst_n || !free_ready[k] || free[k]) release_wait_reg[k] <= 4'd0;
+      else if (release_wait_reg[k] != 4'd15) release_wait_reg[k] <= release_wait_reg[k] + 4'd1;
+    end
+  end
+
   // Environment
   always_comb begin
     if (!past_valid) assume (!rst_n);
@@ -223,6 +234,10 @@ module miss_table_formal #(
         // a context frees only in a cycle with no attach, and never while
         // a miss is attached to it
         if (free[k]) assert (!(candidate_valid_reg && ctx_hit[k]));
+
+        // one context frees a cycle, and a ready one within NCTX cycles
+        if (free[k]) assert (free_ready[k] && (free & ~(NCTX'(1) << k)) == '0);
+        if (free_ready[k]) assert (release_wait_reg[k] < NCTX);
         for (int e = 0; e < NENTRY; e++) begin
           if (attached(entry_state_reg[e]) && entry_ctx_reg[e] == k) begin
             assert (!free[k]);
