@@ -344,6 +344,14 @@ Corner cases of the requirements
    * - ``coalesce_same_page``
      - Misses to one page from one core (several IDs) and from all cores,
        read count checked
+   * - ``release_under_quick_walks``
+     - Cores 4 and 5 start ten walks of one read each, and core 7 then
+       starts six cold single-stage walks, which are handed out after them.
+       Meanwhile cores 0 to 3 and 6 stream two-stage lookups to distinct
+       pages whose VS root GPA has bits above 49 set under hgatp Sv48x4, so
+       their walks fault at the first step without a read. Once its six walks
+       have answered, core 7 misses a seventh time, and that miss must be
+       answered within one walk bound of its accept.
    * - ``global_queue_full``
      - Nine pushes without a dequeue, overflow status and SLVERR
    * - ``link_crossing``

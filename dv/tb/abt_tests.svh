@@ -484,6 +484,86 @@ class abt_tests;
     env.expect_true(worst <= bound, $sformatf("core 7 waited %0d cycles for a miss, bound %0d", worst, bound));
   endtask
 
+  // Core 7 finishes six walks and then misses a seventh time while cores 0 to 3 and 6 stream two-stage
+  // lookups whose VS root GPA is above bit 49, so those walks fault at their first step without a memory
+  // read and end at up to one a cycle. Cores 4 and 5 first take ten walks of one read each, so that
+  // core 7's longer cold walks are handed out after them. The seventh miss must be answered within one
+  // walk bound of its accept.
+  static task automatic release_under_quick_walks(abt_env env);
+    abt_space blocker = env.gen.host_space(16'd171);
+    abt_space victim = env.gen.host_space(16'd172);
+    abt_guest g;
+    abt_space quick;
+    abt_item first[$];
+    abt_item blocked[$];
+    abt_item last;
+    bit [63:0] blocker_va = 64'h0000_0031_4000_0000;
+    int victim_core = NCORE - 1;
+    int bound = env.walk_limit();
+    longint latency;
+    if (!env.gstage_en) return;
+    g = env.gen.new_guest(14'd173);
+    quick = env.gen.guest_space(g, 16'd174);
+    quick.vsatp[43:38] = 6'h21;
+    for (int i = 0; i < 11; i++)
+      void'(env.gen.vs_map(blocker, blocker_va + 64'(i) * 4096, 0, env.gen.alloc_data(4096), PTE_V | PTE_R | PTE_A));
+    for (int i = 0; i < 7; i++)
+      void'(env.gen.vs_map(victim, 64'h0000_0020_0000_0000 + (64'(i) << 30), 0, env.gen.alloc_data(4096),
+                           PTE_V | PTE_R | PTE_A));
+    for (int c = 0; c < NCORE; c++) env.cores[c].gap_pct = 0;
+    for (int c = 0; c < 4; c++) env.use_space(c, quick);
+    env.use_space(6, quick);
+    env.use_space(4, blocker);
+    env.use_space(5, blocker);
+    env.use_space(victim_core, victim);
+
+    // warm the blocker table, then ten walks of one read each
+    env.lookup(4, blocker_va, 1'b0, last);
+    env.tick(20);
+    for (int i = 1; i < 11; i++) begin
+      abt_item it = abt_item::lookup(blocker_va + 64'(i) * 4096, 1'b0);
+      blocked.push_back(it);
+      env.put(i < 7 ? 4 : 5, it);
+    end
+    env.tick(30);
+
+    // six cold walks of core 7, then the stream
+    for (int i = 0; i < 6; i++) begin
+      abt_item it = abt_item::lookup(64'h0000_0020_0000_0000 + (64'(i) << 30), 1'b0);
+      first.push_back(it);
+      env.put(victim_core, it);
+    end
+    env.tick(30);
+    stop = 0;
+    for (int c = 0; c < 7; c++) begin
+      automatic int core = c;
+      if (core == 4 || core == 5) continue;
+      fork
+        for (int i = 0; !stop; i++)
+          env.put(core, abt_item::lookup(64'h0000_0040_0000_0000 + (64'(core) << 32) + (64'(i) << 12), 1'b1));
+      join_none
+    end
+    foreach (first[i]) env.wait_item(first[i]);
+    foreach (blocked[i]) env.wait_item(blocked[i]);
+    env.tick(20);
+
+    // the stream stops two walk bounds after the seventh miss at the latest
+    last = abt_item::lookup(64'h0000_0020_0000_0000 + (64'(6) << 30), 1'b0);
+    env.put(victim_core, last);
+    for (int i = 0; i < 2 * bound && !last.done; i++) env.tick();
+    stop = 1;
+    env.wait_item(last, 4 * bound);
+    wait fork;
+    env.drain();
+
+    latency = last.t_rsp - last.t_acc;
+    env.figure("quick_walks_seventh_miss_cycles", $sformatf("%0d", latency));
+    foreach (first[i])
+      env.expect_true(first[i].rsp.kind == `ABT_RSP_XLATE && !first[i].rsp.hit, "core 7 lookup was not a walk");
+    env.expect_true(latency <= bound, $sformatf("core %0d waited %0d cycles for its seventh miss, bound %0d",
+                                                victim_core, latency, bound));
+  endtask
+
   // An invalidation accepted around the cycle a leaf PTE returns: VS or single-stage leaf, and the
   // G-stage leaf of the final GPA
   static task automatic inval_on_leaf_return(abt_env env);
@@ -1485,6 +1565,7 @@ class abt_tests;
       "gpa_high_bits": gpa_high_bits(env);
       "axi_error_each_stage": axi_error_each_stage(env);
       "walk_slot_starvation": walk_slot_starvation(env);
+      "release_under_quick_walks": release_under_quick_walks(env);
       "inval_on_leaf_return": inval_on_leaf_return(env);
       "tag_exhaustion": tag_exhaustion(env);
       "scrub_sweep_idle": abt_tests_tags::scrub_sweep(env, 1'b0);

@@ -128,6 +128,7 @@ $(eval $(call tb_test,link_staggered_resets,default,703))
 $(eval $(call tb_test,hit_at_engine_start,default,801))
 $(eval $(call tb_test,random_remote_resets,default,802))
 $(eval $(call tb_test,probe_behind_fill,default,901))
+$(eval $(call tb_test,release_under_quick_walks,default,1001))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
