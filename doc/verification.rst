@@ -371,6 +371,14 @@ Corner cases of the requirements
    * - ``coalesce_same_page``
      - Misses to one page from one core (several IDs) and from all cores,
        read count checked
+   * - ``release_under_quick_walks``
+     - Cores 4 and 5 start ten walks of one read each, and core 7 then
+       starts six cold single-stage walks, which are handed out after them.
+       Meanwhile cores 0 to 3 and 6 stream two-stage lookups to distinct
+       pages whose VS root GPA has bits above 49 set under hgatp Sv48x4, so
+       their walks fault at the first step without a read. Once its six walks
+       have answered, core 7 misses a seventh time, and that miss must be
+       answered within one walk bound of its accept.
    * - ``global_queue_full``
      - Nine pushes without a dequeue, overflow status and SLVERR
    * - ``link_crossing``
@@ -741,9 +749,11 @@ lookup pipeline gained its input register.
      - Every response answers an outstanding miss of its own core and ID
        with a fresh translation of its own page and tag. A walk goes only to
        a free walker context, a context never frees with a miss attached or
-       attaching, and a core owns at most the cap. The arrival order is total,
-       so the oldest eligible miss is unique. Run at two cores, two IDs and
-       two contexts with a cap of 1, and at three contexts with a cap of 2.
+       attaching, and a core owns at most the cap. One context frees per
+       cycle, and a context ready to free is freed within as many cycles as
+       there are contexts. The arrival order is total, so the oldest
+       eligible miss is unique. Run at two cores, two IDs and two contexts
+       with a cap of 1, and at three contexts with a cap of 2.
      - smtbmc yices, k-induction of depth 3, unbounded
      - PASS
      - 9 s

@@ -130,6 +130,7 @@ $(eval $(call tb_test,random_remote_resets,default,802))
 $(eval $(call tb_test,probe_behind_fill,default,901))
 $(eval $(call tb_test,tag_wait_slow_memory,default,1001))
 $(eval $(call tb_test,tag_wait_slow_memory_min,min,1002))
+$(eval $(call tb_test,release_under_quick_walks,default,1001))
 
 .PHONY: tb-all
 tb-all: $(filter tb-%,$(TOP_TESTS))
