@@ -95,7 +95,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | on commit 9af52d7, pinned to six CPUs of a machine also running two layouts, a gate-level build and a two-CPU CI run: install 4 s, `lint-elab` 93 s, `test-cov` 1,742 s (6,263 s CPU, 90 of 90 tests), `qemu-ci` 27 s, and `coverage-ci` failed on two exclusion lines that the mended file fixes. In `formal-mutants` every default formal task passed (`xlink.both` 1,160 s), and the mutant rows were still running when this was written | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | 4,922 s (82 minutes), 9,654 s CPU, every step but `coverage-ci` passing. It ran on commit c6615df in a clean clone with an empty `HOME`, pinned to two CPUs of an 8-CPU machine whose other work was kept on the other six. `coverage-ci` failed on a moved exclusion line and two cover points of a test that stopped on the model, both mended since (verification plan, Continuous integration) | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL is this tree's, the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run.
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
