@@ -124,9 +124,8 @@ mutants:
 mutants-ci:
 	@MUTANT_MODE=kill bash dv/mutants/run.sh
 
-# M08 misses most of the compiler cache, and M23 and M14 have the longest
-# kill runs, so these rows start first
-MUTANT_FIRST ?= M08 M23 M14
+# M23 and M14 have the longest kill runs, so these rows start first
+MUTANT_FIRST ?= M23 M14
 export MUTANT_FIRST
 
 # CI steps, one after another, each under its own limit in minutes and under
