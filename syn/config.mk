@@ -74,6 +74,12 @@ ifeq ($(ABT_UNIT),abt_walker)
 export IO_CONSTRAINTS = $(ABT_ROOT)/syn/walker_pins.tcl
 endif
 
+# The tag map's retirement mask crosses it to ltag_active in the same
+# cycle, so each tag's two pins are placed side by side.
+ifeq ($(ABT_UNIT),abt_ltag_map)
+export IO_CONSTRAINTS = $(ABT_ROOT)/syn/ltag_map_pins.tcl
+endif
+
 ifeq ($(ABT_UNIT),abt_top)
 # Keep the slice, walker and map hierarchy so ABC maps each unit once
 export SYNTH_HIERARCHICAL = 1
