@@ -114,7 +114,12 @@ columns, and the rows leave 28 um at the top and the bottom for IO pins and
 the lookup logic.
 
 Units with many ports for their logic get a die sized by the pin count
-rather than by the logic, so that the router can reach every pin.
+rather than by the logic, so that the router can reach every pin. The tag
+map gets less room for its 2,887 pins (0.18 um of edge a pin at 25%),
+because its eviction pick, its key read and its sweep outputs each reduce
+over all 32 tags. On a die sized by the pins (12%, 189 um) the placer spread
+that logic along every edge, and the eviction pick, which has +192.5 ps
+before placement, came to -238.1 ps after global routing.
 
 The IO placer puts a unit's pins where its own logic pulls them, which need
 not be where the neighbouring unit sits in ``abt_top``. In the walker's
@@ -124,6 +129,16 @@ has 490 ps in the walker. ``syn/walker_pins.tcl`` therefore puts the active
 mask, the restart marks, the slices' fill ready and the split report on one
 edge, the left one, which faces the VS cache, the engine and the tag map in
 the floorplan below.
+
+The tag map passes the engine's retirement mask (``rt_mask``) to its
+``ltag_active`` outputs in the same cycle, with 117 ps of the map's own, so
+``syn/ltag_map_pins.tcl`` places each tag's two pins side by side on the
+edge that faces the engine.
+
+The engine's restart marks (``rs_valid`` and ``rs_mask``) leave from one
+decode of its state register that fans out to all 32 bits, and they are
+due at 340 ps, so ``syn/shootdown_pins.tcl`` keeps them on the edge that
+faces the walker and the miss table.
 
 Floorplan
 ---------
@@ -210,7 +225,8 @@ of four.
    * - ``abt_ltag_map``
      - 189 x 189
      - (0, 183)
-     - 4,184 um² at 12%, set by the pins
+     - 4,184 um² at 12%, set by the pins. The layout now uses 25%
+       (131 x 131), and the floorplan has not been redrawn for it.
    * - ``abt_shootdown``
      - 139 x 139
      - (189, 183)
@@ -853,14 +869,15 @@ prints them. Slack is the worst over all paths at the slow (WC) and fast
 (BC) corners after detailed routing and extraction, cells exclude fillers
 and taps, and time and memory are the whole flow's on an 8-core machine
 shared with other jobs. A run that was stopped and resumed from its last
-finished step counts only the steps that finished.
+finished step counts only the steps that finished. Every layout below was
+made with the current constraints, in which every unit output must hold
+until 50 ps after the clock (Budgets).
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 19 7 7 7 7 7 5 6 6 6 6
+   :widths: 26 8 8 8 8 8 6 8 7 7 6
 
    * - Make target
-     - Tree and constraints
      - Cells
      - Setup WC
      - Setup BC
@@ -872,44 +889,39 @@ finished step counts only the steps that finished.
      - Peak GB
      - Pass
    * - ``make pnr-abt_scrubber``
-     - this tree and constraints, with the sweep start splits
-     - 693
-     - 99.5
-     - 132.0
-     - 45.6
-     - 32.2
+     - 694
+     - 99.6
+     - 122.2
+     - 17.7
+     - 8.5
      - 0
      - 0
-     - 0.17
+     - 0.04
      - 1.3
      - yes
-   * - ``make pnr-abt_pte_port``
-     - the tree before the slice input registers, whose PTE port RTL and
-       constraints are the current ones
-     - 5,165
-     - 385.4
-     - 579.9
-     - 66.3
-     - 31.4
-     - 0
-     - 0
-     - 1.10
-     - 3.0
-     - yes
    * - ``make pnr-abt_core_port``
-     - this tree and constraints
-     - 3,615
+     - 3,626
      - 4.5
-     - 73.7
-     - 27.3
-     - 11.0
+     - 73.6
+     - 27.7
+     - 3.4
      - 0
      - 0
-     - 0.81
-     - 3.7
+     - 0.12
+     - 3.4
+     - yes
+   * - ``make pnr-abt_pte_port``
+     - 5,166
+     - 390.5
+     - 579.6
+     - 64.3
+     - 6.5
+     - 0
+     - 0
+     - 0.24
+     - 3.5
      - yes
    * - ``make pnr-abt_xbar``
-     - the merge commit, whose crossbar constraints are the current ones
      - 3,503
      - 18.2
      - 341.2
@@ -917,51 +929,115 @@ finished step counts only the steps that finished.
      - 32.2
      - 0
      - 0
-     - 0.98
-     - 3.2
+     - 0.21
+     - 2.8
      - yes
    * - ``make pnr-abt_xlink``
-     - this tree's link with its inbound register, current constraints
      - 2,735
      - 74.9
      - 295.6
      - 55.2
-     - 30.7
+     - 9.0
      - 0
      - 0
-     - 0.75
-     - 3.3
+     - 0.10
+     - 3.4
      - yes
+   * - ``make pnr-abt_shootdown``
+     - 8,049
+     - -2.9
+     - 158.9
+     - 69.2
+     - 15.0
+     - 0
+     - 0
+     - 0.80
+     - 9.5
+     - no
 
 The core port's worst setup path runs from the core request to
 ``lk_valid``, and the crossbar's from the lookup payload to the slices,
 which takes 1,712 ps of its 1,730 ps share.
 
-The tag map's first layout with these budgets stood at -721.8 ps after
-clock tree synthesis, on ``sweep_need``. The engine's ``flush_swept`` and
-the scrubber's ``sweep_mask`` pass through the map to ``sweep_need`` and on
-to the scrubber's start in one cycle, and no split named those nets, so the
-map's feed-through had the default budget on both sides and no time at all.
-The splits are now in the constraints (both sources due at 800 ps, the map
-delivering by 1,100 ps), and before placement the map's worst path is
-+50.5 ps, from ``rt_mask`` to ``ltag_active`` (``make sta-abt_ltag_map``).
-The scrubber was laid out again with them, and the map's second layout was
-started (see the README for where it stands).
+The engine misses its restart-mark split (340 ps) by 2.9 ps at the slow
+corner, from ``state_reg`` through the restart decode to ``rs_mask[2]``.
+The IO placer had spread the 32 marks over three edges of its die, so the
+decode's fan-out crossed the die. The marks are now kept on one edge
+(Units), and the engine has not been laid out with that yet.
 
-The engine's last layout, on an earlier tree, missed its restart-mask split
-(340 ps) by 20.1 ps after global routing with estimated parasitics, and did
-not finish detailed routing. Before placement on this tree its worst path is
-+26.7 ps, on ``rs_mask`` (``make sta-abt_shootdown``). The command unit was
-laid out from an earlier tree and constraints, and its detailed routing
-stopped twice before it finished, once when the machine ran out of memory
-with the router at 7.7 GB (144 mm of global route). The miss table, the
-slice, the walker, both walk caches, the engine and the command unit have
-not been laid out with this tree and the current constraints.
+At the fast corner the worst hold slack of the scrubber, the core port, the
+PTE port and the link is at an output port. A flop's clock-to-output delay
+and the port buffer take about 58 ps there, only a little more than the
+50 ps that the output must hold plus the skew to the unit's reference flop,
+and the flow's hold repair pads the outputs that come out short. It added
+one buffer on each of eleven response outputs of the core port
+(``m_rsp_xlate[67]`` now holds with +14.6 ps), one on ``m_axi_araddr`` in
+the PTE port and one on the scrubber's ``scr_urgent``, which passes
+``tag_wait`` straight through.
 
-The larger units have only reached global routing, all on the tree before
-the lookup pipeline merge and with earlier constraints. Their worst setup
-slack at the slow corner, from the flow's own reports with estimated
-parasitics, is:
+Some layouts did not reach the final report. Their figures are from the
+flow's reports after global routing, with estimated parasitics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 12 44
+
+   * - Make target
+     - Setup WC
+     - Hold BC
+     - Peak GB
+     - Where it stopped
+   * - ``make pnr-abt_ltag_map``
+     - -13.6
+     - 25.7
+     - 12.0
+     - Detailed routing was stopped 80% through its first pass, with
+       11,200 violations, to leave memory for the other layouts.
+   * - ``make pnr-abt_cmd_regs``
+     - 59.5
+     - 8.2
+     - 12.9
+     - Detailed routing was killed when the machine ran out of memory,
+       in its second pass with 3,393 violations left after the first.
+   * - ``make pnr-abt_walker``
+     - 0.3
+     - 9.3
+     - 11.9
+     - Detailed routing was killed when the machine ran out of memory,
+       70% through its first pass with 5,176 violations.
+   * - ``make pnr-abt_walk_cache_vs``
+     - 61.5
+     - 32.3
+     - 8.2
+     - Detailed routing was killed when the machine ran out of memory, at
+       the start of its first pass. A second run had not finished when
+       this was written.
+
+The tag map misses setup on one path. On its 131 um die (Units), every
+endpoint but one that fails after global routing is an ``ltag_active``
+bit, and ``mr_key`` misses by 0.02 ps. The engine's ``rt_mask`` arrives at
+423 ps with its wire and ``ltag_active`` must leave by 540 ps, so the map
+has 117 ps for an OR gate and an inverter. With each tag's two pins side
+by side, the input buffer, the two gates and the output buffer still take
+131 ps after global routing. That share cannot hold the port buffers, so
+the path needs a different split or a change in the map before the unit
+can pass.
+
+The walker, the command unit and the VS cache had no failing path after
+global routing. Their detailed routing needs more memory than the machine
+had free while other layouts routed beside it (284 mm of global route for
+the walker, 319 mm for the VS cache and 145 mm for the command unit, whose
+die is sized by its 2,647 pins). The G cache was laid out with the current
+constraints too, and its layout had not finished when this was written.
+
+The slice and the miss table were not laid out with the current
+constraints. Each needs 11 to 15 GB in detailed routing (the router's
+memory grows by roughly 30 MB a millimetre of global route, 365 mm for the
+slice and 486 mm for the reduced miss table), so each must run alone on a
+quiet machine. Their last layouts reached only global routing, on the tree
+before the lookup pipeline merge and with earlier constraints. Their worst
+setup slack at the slow corner, from the flow's own reports with estimated
+parasitics, was:
 
 .. list-table::
    :header-rows: 1
@@ -979,21 +1055,6 @@ parasitics, is:
      - 35.5
      - 27.9
      - none failing
-   * - ``abt_walker``, pins placed by the IO placer
-     - -20.7
-     - -24.5
-     - active mask to split report
-   * - ``abt_walker``, retirement pins together
-     - 3.1
-     - 0.4
-     - none failing
-   * - ``abt_xbar``, one split for the whole payload
-     - -2.5
-     - -8.9
-     - lookup payload to the slices
-
-The first walker row and the crossbar row are from layouts made before the
-pin and split changes above.
 
 Before placement, each unit as it goes to layout is synthesized alone by
 the flow and timed with ``syn/sta.tcl`` against the current constraints
@@ -1044,7 +1105,9 @@ units fails before placement, and the walk response loop (Paths that cross
 several units in one cycle) has 728 ps to share. The walker, the walk
 caches, the tag map, the PTE port, the command unit, the link and the
 scrubber were not timed again on this tree, because the merge changed
-neither their RTL nor their constraints.
+neither their RTL nor their constraints. The hold column was taken while
+a unit output still had to hold only until 10 ps before the clock, and it
+has not been taken again with the current output minimum delays.
 
 .. list-table::
    :header-rows: 1
