@@ -1107,7 +1107,10 @@ caches, the tag map, the PTE port, the command unit, the link and the
 scrubber were not timed again on this tree, because the merge changed
 neither their RTL nor their constraints. The hold column was taken while
 a unit output still had to hold only until 10 ps before the clock, and it
-has not been taken again with the current output minimum delays.
+has not been taken again with the current output minimum delays, except for
+the miss table. Its row was taken again after its context release became
+round-robin, and its hold figure (at the ``wr_id`` output, with the ideal
+clock) is one that the flow repairs after clock tree synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1122,9 +1125,9 @@ has not been taken again with the current output minimum delays.
      - ``s_req_ready`` (block budgets)
      - +16.7
    * - ``make sta-abt_miss_table`` (reduced)
-     - +64.5
+     - +63.2
      - ``wr_pending``
-     - +29.0
+     - -6.4
    * - ``make sta-abt_shootdown``
      - +26.7
      - ``rs_mask``
