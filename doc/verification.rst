@@ -1441,7 +1441,7 @@ their own. Each step prints its verdict, its wall time and its CPU time.
      - the QEMU cross-check cases
      - 10
    * - ``formal-mutants``
-     - the default tasks of every SymbiYosys job, and all 30 mutant rows
+     - the default tasks of every SymbiYosys job, and all 33 mutant rows
        against their ``kill`` tests, the two side by side
      - 60
 

@@ -37,7 +37,7 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | The test command: lint and elab of the four builds side by side, one pass of every unit and top-level test on coverage builds (each test's verdict and coverage come from the same run), the coverage report with its targets, the QEMU cross-check, the default formal tasks and all 30 mutant rows |
+| `make ci` | The test command: lint and elab of the four builds side by side, one pass of every unit and top-level test on coverage builds (each test's verdict and coverage come from the same run), the coverage report with its targets, the QEMU cross-check, the default formal tasks and all 33 mutant rows |
 | `make lint` | Verilator -Wall and slang on the four shipped builds |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level tests with assertions on, without coverage (same verdicts as the CI pass) |
@@ -45,7 +45,7 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 | `make model` | Murphi models of the shootdown handshake (rumur, outside CI) |
 | `make formal` | SymbiYosys proofs, the default tasks of every job |
 | `make coverage` | The coverage pass and report of `make ci`, on its own |
-| `make mutants` | All 30 mutant rows, each on its own copy of the tree against every test listed for it (`make mutants-ci` runs each row against the test that kills it fastest, as CI does) |
+| `make mutants` | All 33 mutant rows, each on its own copy of the tree against every test listed for it (`make mutants-ci` runs each row against the test that kills it fastest, as CI does) |
 | `make synth` | OpenROAD flow synthesis of the whole block for ASAP7 and a timing report at 400 MHz |
 | `make pnr` | Place and route unit by unit with the OpenROAD flow (outside CI), each unit from `syn/config.mk` and `syn/constraint.sdc`, checked by `syn/pnr_check.py` (`make pnr-<unit>` for one unit, `make pnr-check` for the table) |
 | `make gate-reset` | Reset from X in Icarus on the `make synth` netlist, failing on any unknown control output |
@@ -62,28 +62,28 @@ Top-level figures come from the default build against the memory model with 150-
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Hit latency, every hit under walk and shootdown load | exactly 3 cycles | 3 cycles (1,935 hits) | `make tb-hit_latency` |
+| Hit latency, every hit under walk and shootdown load | exactly 3 cycles | 3 cycles (1,848 hits) | `make tb-hit_latency` |
 | Warm nested miss, accept to response | 166 cycles | 163 cycles | `make tb-warm_nested_miss` |
 | Reads of a cold two-stage walk | 24 | 24 | `make tb-cold_nested_reads` |
 | Local fence acknowledge, worst, full load | 40 cycles | 10 cycles | `make tb-shootdown_bound_full_load` |
-| Global command local completion, worst, full load | 40 cycles | 12 cycles | `make tb-shootdown_bound_full_load` |
+| Global command local completion, worst, full load | 40 cycles | 8 cycles | `make tb-shootdown_bound_full_load` |
 | Remote command acknowledge, worst, full load | 40 cycles | 9 cycles | `make tb-shootdown_bound_full_load` |
 | Flush-all acknowledge, worst, full load | 200 cycles | 6 cycles | `make tb-shootdown_bound_full_load` |
-| Acknowledge of commands accepted with all sixteen walks in flight, worst | 40 cycles | 12 cycles over 466 commands | `make tb-shootdown_bound_full_load` |
+| Acknowledge of commands accepted with all sixteen walks in flight, worst | 40 cycles | 10 cycles over 438 commands | `make tb-shootdown_bound_full_load` |
 | Reads in flight at the peak of that load | 16 | 16 | `make tb-shootdown_bound_full_load` |
-| Walk start to answer or restart, worst over all tests | 24 x (L + 32) cycles, L the measured memory latency | 4,441 cycles, against 5,448 with L = 195 | `make tb-random_nested` |
+| Walk start to answer or restart, worst over all tests | 24 x (L + 32) cycles, L the measured memory latency | 4,442 cycles, against 5,496 with L = 197, and 10,014 cycles, against 60,768 with L = 2,500 | `make tb-random_remote_resets`, `make tb-tag_wait_slow_memory` |
 | Scrubber sweep with no lookup load, start to done | 130 cycles | 130 cycles | `make tb-scrub_sweep_idle` |
 | Urgent scrubber sweep, every slice taking a lookup each cycle | 258 cycles | 258 cycles | `make tb-scrub_sweep_urgent` |
 | Wait of a lookup for a freed tag, presented to accepted | | 128 to 138 cycles idle, 264 to 266 urgent | `make tb-scrub_sweep_idle`, `make tb-scrub_sweep_urgent` |
 | Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles (VA fence, global command) and -3 to +1 (ASID fence), all answered no later than the acknowledge, none after it (run on its own, not in the CI run) | `make tb-hit_at_engine_start` |
-| Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 397 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
+| Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 402 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
 | Local tag wait in the tag-map unit bench, under churn and with tags held past their sweep | 216 cycles in that bench | 139 cycles over 7,390 answers | `make test-ltag_map` |
 | Local tag wait with every tag held by a miss and a 2,500-cycle memory, default and `min` builds | the holder's answer plus 600 cycles | 9,639 cycles, 5 cycles after the first holding miss was answered (bound 20,344) | `make tb-tag_wait_slow_memory`, `make tb-tag_wait_slow_memory_min` |
-| Unit and top-level tests, four builds | all pass | 90 of 90 | `make ci` (`test-cov` step) |
+| Unit and top-level tests, four builds | all pass | 93 of 93 | `make ci` (`test-cov` step) |
 | QEMU cases that agree with the reference model | 5 of 5 | 5 of 5 | `make qemu` |
-| RTL line coverage, all tests | 90% | 100.0% (1,846 of 1,846) | `make coverage` |
+| RTL line coverage, all tests | 90% | 100.0% (1,845 of 1,845) | `make coverage` |
 | RTL branch coverage, all tests | 90% | 99.6% (834 of 837) | `make coverage` |
-| Test plan cover points hit | all | 162 of 162, two excluded as unreachable (report of the `test-cov` data of the final run below, rerun with the mended exclusion lines) | `make coverage` |
+| Test plan cover points hit | all | 162 of 162, two excluded as unreachable | `make coverage` |
 | SymbiYosys default tasks of every job | all pass | all pass in the two-CPU run of commit c6615df (`xlink.both` the longest, 790 s). With the inbound link register `xlink.both` passes in 991 s of CPU | `make formal`, `make formal-xlink.both` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
 | No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU (82 s run on its own on this tree) | `make formal-nostale.bmc` |
@@ -91,9 +91,9 @@ Top-level figures come from the default build against the memory model with 150-
 | Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in 13 tests of the four builds, each run on its own. Each of the 30 twins fired on a deliberate test bug in a copy of the tree (Aberlour-TLB verification plan, Formal properties) | `make tb-smoke`, `make tb-tag_exhaustion`, `make tb-scrub_sweep_urgent`, `make tb-flush_on_back_to_back_lookups`, `make tb-resolve_during_retire`, `make tb-random_nested`, `make tb-random_resets`, `make tb-alloc_at_fence_start`, `make tb-hit_at_engine_start`, `make tb-reset_in_traffic`, `make tb-smoke_nog`, `make tb-smoke_nolink`, `make tb-smoke_min` |
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
-| Mutants killed, proved equivalent or waived (30 rows) | all 30, at most two waived | 27 killed, 1 equivalent (eqy), 2 waived, all 30 in CI | `make mutants-ci` |
-| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | on commit 9af52d7, pinned to six CPUs of a machine also running two layouts, a gate-level build and a two-CPU CI run: install 4 s, `lint-elab` 93 s, `test-cov` 1,742 s (6,263 s CPU, 90 of 90 tests), `qemu-ci` 27 s, and `coverage-ci` failed on two exclusion lines that the mended file fixes. In `formal-mutants` every default formal task passed (`xlink.both` 1,160 s), and the mutant rows were still running when this was written | `bash .ci/run` |
-| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | 4,922 s (82 minutes), 9,654 s CPU, every step but `coverage-ci` passing. It ran on commit c6615df in a clean clone with an empty `HOME`, pinned to two CPUs of an 8-CPU machine whose other work was kept on the other six. `coverage-ci` failed on a moved exclusion line and two cover points of a test that stopped on the model, both mended since (verification plan, Continuous integration) | `bash .ci/run` |
+| Mutants killed, proved equivalent or waived (33 rows) | all 33, at most two waived | 29 killed, 2 equivalent (eqy), 2 waived, all 33 in CI | `make mutants-ci` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | 2,308 s (38 minutes), 6,065 s CPU, every step passing, on commit 057186d pinned to six CPUs of an 8-CPU machine that was also running a unit layout and other builds: install 17 s, `lint-elab` 87 s (154 s CPU), `test-cov` 1,419 s (3,666 s CPU, 93 of 93 tests), `coverage-ci` 2 s, `qemu-ci` 14 s, `formal-mutants` 769 s (2,227 s CPU, `xlink.both` 768 s, 2,849 of 3,033 mutant compiles served by the cache). Later commits change only documents | `bash .ci/run` |
+| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not run on this tree. On commit c6615df it took 4,922 s (82 minutes) and 9,654 s of CPU. This tree's six-CPU run took 6,065 s of CPU, so on two CPUs it needs at least 51 minutes | `bash .ci/run` |
 
 The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`).
 
@@ -122,8 +122,8 @@ None of the items below is a known data corruption or hang of the block.
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
-| open item | CI time | A whole `bash .ci/run` on two CPUs took 82 minutes and 161 CPU-minutes on commit c6615df (`test-cov` 90 CPU-minutes, its four top-level coverage builds about 48, and `formal-mutants` 66), inside the 115-minute budget but well over the half-hour aim, and the run on more CPUs is still limited by the builds and the longest proof. The generated model has not grown since commit 10a2853 (80.7 MB of C++ against 79.1 MB), so the growth in the earlier figures came from the load of the machines they were taken on, and from `tb-random_remote_resets` (282 s of CPU). The testbench classes are now compiled in groups (`--output-groups 24`), which cut each coverage model's compile from 910 s to 755 s of CPU (verification plan, Continuous integration). |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the two-CPU run of commit bba1acd the cache served 71% of the mutant compiles, and the first two top-level rows missed on every file and took 27 minutes each, because ccache did not store Verilator's precompiled header. With the ccache sloppiness that stores it, the 8-CPU run of commit 8af941d had 90% served (4,375 of 4,870). With the testbench classes compiled in groups, M14 and M31 built in 64 s and 67 s of CPU, with 245 of their 250 compiles served (`make mutants-ci` with `MUTANT_FILTER`, pinned to two CPUs of a loaded machine). M08 changes the model's header, so it misses on every file and costs a whole build (755 s of CPU for the default model), and its row starts first. |
+| open item | CI time | The whole run of this tree took 101 CPU-minutes (`test-cov` 61, `formal-mutants` 37) on six CPUs, against 161 on commit c6615df, but it was not run on two CPUs, so its two-CPU time is an estimate (at least 51 minutes). Part of the drop is M08's row, which left the table and had cost a whole model build (755 s of CPU), and part is the lighter load of the machine, which this measure does not separate out. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In this tree's CI run the cache served 2,849 of 3,033 mutant compiles. M22's row missed more of the cache than the others and took 333 s of build CPU. M02's eqy proof took 584 s in that run. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The default link proofs pass with the register (`make formal-xlink.both`, abc pdr, 991 s CPU, and `xlink.reset`), as do the non-default `xlink.safety` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |

@@ -19,15 +19,15 @@ testbench notices it.
 `draw.sh` lists every line of the given files that holds one of its operators (`==`, `!=`, `&&`, `||`,
 `1'b0`, `1'b1`, `+ 1`, `- 1`, `& ~`, `&`, `|`), shuffles the list with shuf from a seed, takes lines until
 half of the count is control and half data, and picks each line's operator from the list with a second
-shuffle. The first 30 rows were drawn with seed 20261220 on the RTL of that time. Four of them left the table
-when their lines changed (M02 in `abt_top`, M06 in `abt_walk_cache_g`, M10 and M11 in `abt_walk_cache_vs`).
-The replacements, two control and two data, were drawn on commit cb3f4f3 with
+shuffle. M01 to M30 were drawn with seed 20261220 on the RTL of that time, and M31 to M34 (two control
+and two data) were drawn later on commit cb3f4f3 with
 
 ```
 FIRST=31 SKIP=dv/mutants/mutants.tsv dv/mutants/draw.sh 4 20261221 rtl/abt_*.v
 ```
 
-`SKIP` passes over lines whose text the table already holds and `FIRST` numbers the new rows. A row leaves
+M08 left the table when its line, the fixed-priority context release of the miss table, was replaced
+by a round-robin arbiter. The table holds 33 rows, 16 control and 17 data. `SKIP` passes over lines whose text the table already holds and `FIRST` numbers the new rows. A row leaves
 the table only if its mutant does not build or its line is gone, and later draws only add rows.
 
 ## Running
@@ -63,44 +63,47 @@ work, at full build time.
 
 ## Results
 
-Of the 30 rows, 27 are killed, M24 is proved equivalent and M13 and M34 are waived. The tests of a row are
+Of the 33 rows, 29 are killed, M02 and M24 are proved equivalent and M13 and M34 are waived. The tests of a row are
 listed from the shortest run to the longest (as measured in the coverage pass), and `make mutants` stops at
 the first test that kills the row, which became its `kill` test. M14 and M23 are killed only late in that
 first test (by a model error in `tb-random_single` and by the cycle watchdog), so the other tests of these
 two rows were also run, and the quickest kill was taken. The table gives the CPU time of the kill run alone,
-from a run of all rows on coverage builds, three rows at a time, on a shared 8-CPU machine.
+from the `make mutants-ci` pass of a whole `bash .ci/run` on six CPUs.
 
 | Row | File | Class | Status | Kill test | CPU (s) |
 | --- | --- | --- | --- | --- | --- |
-| M01 | `abt_shootdown.v` | data | killed | `tb-l1_broadcast_fields` | 1.4 |
-| M03 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.7 |
-| M04 | `abt_miss_table.v` | control | killed | `tb-fill_compare_backlog` | 1.1 |
+| M01 | `abt_shootdown.v` | data | killed | `tb-l1_broadcast_fields` | 0.9 |
+| M02 | `abt_top.v` | data | equivalent | `eqy` | - |
+| M03 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.3 |
+| M04 | `abt_miss_table.v` | control | killed | `tb-fill_compare_backlog` | 0.6 |
 | M05 | `abt_slice_array.v` | data | killed | `test-slice` | 0.1 |
-| M07 | `abt_ltag_map.v` | control | killed | `test-ltag_map` | 1.3 |
-| M08 | `abt_miss_table.v` | control | killed | `tb-walk_slot_starvation` | 1.1 |
-| M09 | `abt_cmd_regs.v` | data | killed | `tb-reg_reset_values` | 1.2 |
-| M12 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 1.0 |
+| M06 | `abt_walk_cache_g.v` | control | killed | `test-walker` | 0.9 |
+| M07 | `abt_ltag_map.v` | control | killed | `test-ltag_map` | 0.1 |
+| M09 | `abt_cmd_regs.v` | data | killed | `tb-reg_reset_values` | 0.6 |
+| M10 | `abt_walk_cache_vs.v` | data | killed | `test-walker` | 5.8 |
+| M11 | `abt_walk_cache_vs.v` | control | killed | `test-walker` | 0.3 |
+| M12 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 0.6 |
 | M13 | `abt_miss_table.v` | control | waived | - | - |
-| M14 | `abt_core_port.v` | data | killed | `tb-random_single` | 47.3 |
-| M15 | `abt_walker.v` | data | killed | `test-walker` | 13.6 |
-| M16 | `abt_miss_table.v` | data | killed | `tb-walk_slot_starvation` | 0.7 |
-| M17 | `abt_miss_table.v` | data | killed | `tb-fill_compare_backlog` | 0.9 |
-| M18 | `abt_cmd_regs.v` | data | killed | `tb-global_queue_full` | 1.4 |
+| M14 | `abt_core_port.v` | data | killed | `tb-random_single` | 27.6 |
+| M15 | `abt_walker.v` | data | killed | `test-walker` | 6.4 |
+| M16 | `abt_miss_table.v` | data | killed | `tb-walk_slot_starvation` | 0.4 |
+| M17 | `abt_miss_table.v` | data | killed | `tb-fill_compare_backlog` | 0.8 |
+| M18 | `abt_cmd_regs.v` | data | killed | `tb-global_queue_full` | 0.9 |
 | M19 | `abt_slice.v` | data | killed | `test-slice` | 0.1 |
-| M20 | `abt_walker.v` | control | killed | `test-walker` | 0.1 |
-| M21 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.6 |
-| M22 | `abt_miss_table.v` | data | killed | `tb-walk_slot_starvation` | 0.6 |
-| M23 | `abt_cmd_regs.v` | control | killed | `tb-reg_access_rules` | 123.8 |
+| M20 | `abt_walker.v` | control | killed | `test-walker` | 0.0 |
+| M21 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.3 |
+| M22 | `abt_miss_table.v` | data | killed | `tb-walk_slot_starvation` | 0.5 |
+| M23 | `abt_cmd_regs.v` | control | killed | `tb-reg_access_rules` | 129.8 |
 | M24 | `abt_fifo.v` | control | equivalent | `eqy` | - |
 | M25 | `abt_slice_array.v` | data | killed | `test-slice` | 0.1 |
-| M26 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 1.2 |
-| M27 | `abt_cmd_regs.v` | control | killed | `tb-reg_w1c_irq` | 1.9 |
-| M28 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.8 |
-| M29 | `abt_ltag_map.v` | control | killed | `test-ltag_map` | 1.1 |
-| M30 | `abt_cmd_regs.v` | control | killed | `tb-reg_reset_values` | 1.2 |
-| M31 | `abt_pte_port.v` | control | killed | `tb-cold_nested_reads` | 0.6 |
-| M32 | `abt_superpage.v` | data | killed | `test-slice` | 2.4 |
-| M33 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 0.5 |
+| M26 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 0.5 |
+| M27 | `abt_cmd_regs.v` | control | killed | `tb-reg_w1c_irq` | 0.9 |
+| M28 | `abt_miss_table.v` | control | killed | `tb-coalesce_same_page` | 0.3 |
+| M29 | `abt_ltag_map.v` | control | killed | `test-ltag_map` | 0.1 |
+| M30 | `abt_cmd_regs.v` | control | killed | `tb-reg_reset_values` | 0.8 |
+| M31 | `abt_pte_port.v` | control | killed | `tb-cold_nested_reads` | 0.3 |
+| M32 | `abt_superpage.v` | data | killed | `test-slice` | 0.9 |
+| M33 | `abt_miss_table.v` | data | killed | `tb-coalesce_same_page` | 0.3 |
 | M34 | `abt_ltag_map.v` | control | waived | - | - |
 
 A row's build is much longer than its kill run. Verilator takes about 40 s of CPU time on the instrumented
@@ -110,13 +113,14 @@ testbenches in a few seconds.
 
 ## Survivors
 
-Full runs have left seven survivors so far.
+Full runs have left eight survivors so far.
 
 | Row | Fault | Outcome |
 | --- | --- | --- |
 | M01 | The L1 broadcast of a VS-stage command by address carries `pages` all ones | `tb-l1_broadcast_fields` checks that such a broadcast has `addr_en`, `vpn` and `pages` zero, as the interface specification requires. The reference model ignores `vpn` and `pages` when `addr_en` is 0, so no other test saw it. |
 | M04 | A context frees before the misses that arrived ahead of its fill are compared | `tb-fill_compare_backlog` keeps seven misses to one page behind a compare backlog while its walk fills. The mutant frees the context too early and the miss table assertion `a_fill_settled` fires. |
 | M17 | A walk result invalidated with no miss attached is not marked stale | The odd rounds of `tb-fill_compare_backlog` remap and fence that page while its context lingers, then look it up again. The mutant answers from the old result and `a_response_fresh` fires. The test uses fresh pages in every round and resolves every core's tag first, because tag resolution after a flush spread the backlog out and hid this fault. |
+| M02 | The G-stage PPN tie-off of the build without the G stage drives all ones | The line is elaborated only with `GSTAGE_EN` = 0, where no walk is two-stage, so the walker never reads the G-cache hit or PPN. `M02.eqy` proves the mutant equivalent on that build, with every unit but the walker as a black box. |
 | M24 | The FIFO count resets to a zero constant two bits narrower | The constant is still zero. `M24.eqy` proves the FIFO equivalent at the command queue size. |
 | M13 | The pending masks of the walk contexts reset to all ones | Waived. The mask is cleared when a context is allocated and is read only in ANSWER, which a context reaches only after an allocation. |
 | M34 | The tag map resolve stage resets to valid | Waived. The stage acts only for the port in `sel_port_reg`, which resets to zero, and the register is rewritten in the first cycle after reset. `test-ltag_map` does not kill it either. |
