@@ -963,7 +963,11 @@ The engine misses its restart-mark split (340 ps) by 2.9 ps at the slow
 corner, from ``state_reg`` through the restart decode to ``rs_mask[2]``.
 The IO placer had spread the 32 marks over three edges of its die, so the
 decode's fan-out crossed the die. The marks are now kept on one edge
-(Units), and the engine has not been laid out with that yet.
+(Units). The second layout, with the marks on one edge, missed by more
+(-18.4 ps at ``rs_mask[31]``, 7,636 cells, +14.8 ps hold at the fast
+corner, no DRC violation, 0.37 hours on two CPUs, 9.0 GB), so the decode's
+fan-out to 32 outputs, and not the pin spread, sets this path. The engine
+is a miss after two attempts, at -2.9 ps.
 
 At the fast corner the worst hold slack of the scrubber, the core port, the
 PTE port and the link is at an output port. A flop's clock-to-output delay
@@ -1010,8 +1014,8 @@ flow's reports after global routing, with estimated parasitics.
      - 32.3
      - 8.2
      - Detailed routing was killed when the machine ran out of memory, at
-       the start of its first pass. A second run had not finished when
-       this was written.
+       the start of its first pass. A second run was stopped at 60% of
+       its first pass, to leave the machine to a CI run.
 
 The tag map misses setup on one path. On its 131 um die (Units), every
 endpoint but one that fails after global routing is an ``ltag_active``
@@ -1028,7 +1032,9 @@ global routing. Their detailed routing needs more memory than the machine
 had free while other layouts routed beside it (284 mm of global route for
 the walker, 319 mm for the VS cache and 145 mm for the command unit, whose
 die is sized by its 2,647 pins). The G cache was laid out with the current
-constraints too, and its layout had not finished when this was written.
+constraints too. It stood at -33.9 ps after global routing, from its
+lookup page number to ``lk_perm[1]``, and its detailed routing was stopped
+to leave the machine to a CI run.
 
 The slice and the miss table were not laid out with the current
 constraints. Each needs 11 to 15 GB in detailed routing (the router's
