@@ -129,6 +129,7 @@ None of the items below is a known data corruption or hang of the block.
 | verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The default link proofs pass with the register (`make formal-xlink.both`, abc pdr, 991 s CPU, and `xlink.reset`), as do the non-default `xlink.safety` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
 | verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when the retired tags that a port counts on have no holder at the end of their sweep. A tag retired while a miss holds it comes back only when that miss is answered, so with slow memory the wait follows the holder's walk (9,639 cycles with a 2,500-cycle memory and every tag held by a miss, `make tb-tag_wait_slow_memory`). The checker `a_tag_wait_limit` leaves out the cycles in which held tags leave the port short and adds a sweep for each tag retired in the cycle it is handed out. A steady stream of commands that retire a tag in each of its hand-out cycles would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. |
+| verification limit | context release order | The miss table frees one ready walk context per cycle, round-robin, so a ready context is freed within 15 cycles of waiting (`a_free_in_time`, worst wait 14 cycles in `make tb-release_under_quick_walks`). With the earlier lowest-index release, that test fails only through this assertion: its own check of the capped core's seventh miss passed on the old release too, because the old release never held all six of that core's contexts at once there. The formal miss table proof runs at two and three contexts, where both releases meet the bound. |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
 | verification limit | engine start cycle | `tb-hit_at_engine_start` presents a lookup to a covered page from another core in every cycle from three before the start of a VA fence, an ASID fence and a global command by VA to three after it. Every such lookup accepted up to the second cycle after the start (the first, for the ASID fence) hit and answered no later than the acknowledge. A lookup presented later is held with ready low and misses, so no hit is accepted in the third cycle after a start and the cover point `c_start_hit_after_3` is excluded. Remote commands and VS-stage and G-stage commands are not swept this way. |
 | verification limit | pipeline model cuts | To finish within five minutes, the Murphi pipeline model starts the engine in the cycle after the page-table edit and lets ASID fences name only the context with the split page (Aberlour-TLB formal models, Pipeline model). `tb-inval_on_leaf_return`, `tb-hit_at_engine_start`, `tb-resolve_during_retire` and `tb-waiting_miss_after_asid_fence` cover what the cuts leave out. `make model` took 189 s on two threads, 140 s of it in the link model, so a busier machine than the one it was measured on may bring it near the limit. |
