@@ -1323,8 +1323,9 @@ reports fewer loads than the case holds.
 Mutants
 -------
 
-Thirty one-line RTL faults are drawn once with shuf across the units, half of
-them in control logic. A script applies each fault from a fixed list of
+One-line RTL faults are drawn with shuf across the units, half of them in
+control logic. The table holds 33 rows: the first draw of 30, four added by a
+later draw, less one whose line is gone. A script applies each fault from a fixed list of
 operators to a copy of the RTL and runs the test that is meant to catch it.
 The table of old text, new text and catching test is committed before any
 run. A row leaves the table only if it does not build or its line is gone,

@@ -109,7 +109,7 @@ from the `make mutants-ci` pass of a whole `bash .ci/run` on six CPUs.
 A row's build is much longer than its kill run. Verilator takes about 40 s of CPU time on the instrumented
 top level, and ccache serves all but the few splits that hold the mutated line (M03 changes 2 of the 205 C++
 files), so a top-level row costs one to two minutes of CPU time in all. The unit rows build their small
-testbenches in a few seconds.
+testbenches in 7 to 36 s of CPU.
 
 ## Survivors
 
