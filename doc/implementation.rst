@@ -135,11 +135,6 @@ The tag map passes the engine's retirement mask (``rt_mask``) to its
 ``syn/ltag_map_pins.tcl`` places each tag's two pins side by side on the
 edge that faces the engine.
 
-The engine's restart marks (``rs_valid`` and ``rs_mask``) leave from one
-decode of its state register that fans out to all 32 bits, and they are
-due at 340 ps, so ``syn/shootdown_pins.tcl`` keeps them on the edge that
-faces the walker and the miss table.
-
 Floorplan
 ---------
 
@@ -962,12 +957,13 @@ which takes 1,712 ps of its 1,730 ps share.
 The engine misses its restart-mark split (340 ps) by 2.9 ps at the slow
 corner, from ``state_reg`` through the restart decode to ``rs_mask[2]``.
 The IO placer had spread the 32 marks over three edges of its die, so the
-decode's fan-out crossed the die. The marks are now kept on one edge
-(Units). The second layout, with the marks on one edge, missed by more
+decode's fan-out crossed the die. A second layout with the marks kept on
+one edge of the die missed by more
 (-18.4 ps at ``rs_mask[31]``, 7,636 cells, +14.8 ps hold at the fast
 corner, no DRC violation, 0.37 hours on two CPUs, 9.0 GB), so the decode's
-fan-out to 32 outputs, and not the pin spread, sets this path. The engine
-is a miss after two attempts, at -2.9 ps.
+fan-out to 32 outputs, and not the pin spread, sets this path. The pin
+constraint is not kept, so the configuration gives the better layout, and
+the engine is a miss after two attempts, at -2.9 ps.
 
 At the fast corner the worst hold slack of the scrubber, the core port, the
 PTE port and the link is at an output port. A flop's clock-to-output delay

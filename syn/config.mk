@@ -80,10 +80,6 @@ ifeq ($(ABT_UNIT),abt_ltag_map)
 export IO_CONSTRAINTS = $(ABT_ROOT)/syn/ltag_map_pins.tcl
 endif
 
-ifeq ($(ABT_UNIT),abt_shootdown)
-export IO_CONSTRAINTS = $(ABT_ROOT)/syn/shootdown_pins.tcl
-endif
-
 ifeq ($(ABT_UNIT),abt_top)
 # Keep the slice, walker and map hierarchy so ABC maps each unit once
 export SYNTH_HIERARCHICAL = 1
