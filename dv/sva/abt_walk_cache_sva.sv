@@ -38,7 +38,11 @@ module abt_walk_cache_g_sva (
     input logic clk,
     input logic rst_n,
     input logic [63:0] valid_reg,
+    input logic [63:0] live_reg,
     input logic [63:0] match,
+    input logic [`ABT_GPERM_W-1:0] perm_reg[64],
+    input logic lk_hit,
+    input logic [`ABT_GPERM_W-1:0] lk_perm,
     input logic ins_valid,
     input logic insert,
     input logic clr_valid,
@@ -51,6 +55,23 @@ module abt_walk_cache_g_sva (
   // overlapping leaves are removed on insertion, so a GPA hits one entry
   a_hit_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+
+  // The hit and permissions are selected from the live entries, and must
+  // equal what the valid entries give.
+  logic [`ABT_GPERM_W-1:0] valid_perm;
+  always_comb begin
+    valid_perm = '0;
+    for (int e = 0; e < 64; e++) begin
+      if (match[e]) valid_perm |= perm_reg[e];
+    end
+  end
+
+  a_valid_is_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_reg & ~live_reg) == '0);
+  a_live_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_hit == |match);
+  a_live_perm :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_perm == valid_perm);
 
   a_clear_all :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,7 +101,11 @@ bind abt_walk_cache_g abt_walk_cache_g_sva u_walk_cache_g_sva (
     .clk(clk),
     .rst_n(rst_n),
     .valid_reg(valid_reg),
+    .live_reg(live_reg),
     .match(match),
+    .perm_reg(perm_reg),
+    .lk_hit(lk_hit),
+    .lk_perm(lk_perm),
     .ins_valid(ins_valid),
     .insert(insert),
     .clr_valid(clr_valid),
