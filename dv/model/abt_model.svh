@@ -493,6 +493,7 @@ class abt_model;
       error($sformatf("unexpected L1 broadcast %s; waiting:%s", cmd_str(got), want));
       return;
     end
+    s.t_bcast = now;
     l1_broadcast(got, s);
   endfunction
 

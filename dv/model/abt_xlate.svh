@@ -17,6 +17,7 @@ class abt_sd_rec;
   int id;
   longint t_acc;
   longint t_ack;
+  longint t_bcast;
   bit acked;
   bit dequeued;
   int link_tag;
