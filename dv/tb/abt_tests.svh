@@ -1623,6 +1623,8 @@ class abt_tests;
       "link_ack_against_sync": abt_tests_gaps::link_ack_against_sync(env);
       "link_staggered_resets": abt_tests_gaps::link_staggered_resets(env);
       "hit_at_engine_start": abt_tests_start::hit_at_engine_start(env);
+      "hit_at_engine_start_remote": abt_tests_start::hit_at_engine_start_remote(env);
+      "hit_at_engine_start_stage": abt_tests_start::hit_at_engine_start_stage(env);
       "random_remote_resets": abt_tests_start::random_remote_resets(env);
       "probe_behind_fill": abt_tests_probe::probe_behind_fill(env);
       default: env.fail($sformatf("unknown test %s", name));
