@@ -342,6 +342,22 @@ Corner cases of the requirements
        be held there with ready low (Core requests in the interface
        specification), and the test prints for each command the offsets that
        hit, missed or were held.
+   * - ``hit_at_engine_start_remote``
+     - As ``hit_at_engine_start``, for five commands that the remote
+       cluster sends over the link without gaps between flits: a host page
+       by VA and ASID, a host ASID, a guest VMID at the VS stage, a guest
+       page by VA, ASID and VMID, and the guest-physical page under it by
+       GPA and VMID. The start is the cycle before ``s_xlink_ready`` returns
+       high after the address flit. A hit must answer no later than the L1
+       broadcast of the command, which must come between the start and the
+       link acknowledge, and lookups accepted after the acknowledge must
+       miss.
+   * - ``hit_at_engine_start_stage``
+     - As ``hit_at_engine_start``, for a guest page on core 2 and two fences
+       from core 0: an HFENCE.VVMA by guest VA and ASID, whose VMID comes
+       from core 0's hgatp, after the VS-stage leaf moves to another guest
+       page, and an HFENCE.GVMA by GPA and VMID after the G-stage leaf of
+       that guest page moves.
    * - ``pte_checks``
      - Each check of the PTE check table alone, in each stage, with the
        expected fault kind. This includes misaligned leaves at levels 1 to 3
@@ -539,12 +555,17 @@ These cover points must each be hit:
   ``c_probe_behind_fill_scrub``)
 - a hit of a lookup to a covered page accepted at each offset from three
   cycles before an engine start to three after it (``c_start_hit_before_3``
-  to ``c_start_hit_after_3``)
+  to ``c_start_hit_after_3``), and the same for the starts of HFENCE.VVMA
+  (``c_start_vs_hit_*``), of HFENCE.GVMA (``c_start_g_hit_*``) and of
+  remote commands (``c_start_remote_hit_*``)
 
 The last group is testbench cover points in ``dv/tb/abt_tb_cover.sv``. They
-see the ports only and count the hits of the lookup that
-``hit_at_engine_start`` marks, against fence handshakes, dequeues of the
-global queue and inbound address flits. The report counts them with the
+see the ports only and count the hits of the lookup that the three
+``hit_at_engine_start`` tests mark, against fence handshakes (every kind,
+then HFENCE.VVMA and HFENCE.GVMA alone), dequeues of the global queue and
+remote starts. The ports show a remote start only in the next cycle, when
+``s_xlink_ready`` returns high after an address flit, so the remote points
+compare it with the hit of a cycle before. The report counts them with the
 RTL's cover points.
 
 Coverage results
@@ -665,10 +686,16 @@ walk does not hand over its result. ``split_in_scope_cycle`` and
 stale piece survives.
 
 The seven ``c_start_hit_*`` cover points were counted in the coverage pass of
-the last whole CI run, which hit every point but the excluded one. The figures of ``hit_at_engine_start``
-show the swept lookup hitting at every offset up to the second after the
-start (the first, for the ASID fence), and held with ready low after that
-(see the exclusions below).
+the last whole CI run, which hit every point but the excluded one. The 21
+stage and remote points are newer than that run. They were counted on
+coverage builds of the three tests, each run on its own (``make
+tb-hit_at_engine_start_remote COVERAGE=1`` and the like), which hit all but
+the four excluded below. The figures of the three tests show the swept
+lookup hitting at every offset up to the second after the start for a
+command that probes (VA fence, global and remote commands by VA, HFENCE.VVMA
+by address) and up to the first for one that retires (ASID fence, remote
+commands by ASID, VMID or GPA, HFENCE.GVMA), and held with ready low after
+that (see the exclusions below).
 
 Lines, arms and cover points that cannot be reached are excluded in
 ``dv/coverage/exclusions.txt``, each with its reason:
@@ -692,6 +719,15 @@ Lines, arms and cover points that cannot be reached are excluded in
      - A lookup to a covered page presented in the third cycle after an
        engine start is held with ready low and misses after its accept, for
        every command kind of ``hit_at_engine_start``.
+   * - Cover points ``c_start_vs_hit_after_3`` and
+       ``c_start_remote_hit_after_3``
+     - As ``c_start_hit_after_3``, for the HFENCE.VVMA of
+       ``hit_at_engine_start_stage`` and every remote command of
+       ``hit_at_engine_start_remote``.
+   * - Cover points ``c_start_g_hit_after_2`` and ``c_start_g_hit_after_3``
+     - An HFENCE.GVMA always retires, and a lookup presented in the second
+       or third cycle after a retiring start is held with ready low and
+       misses after its accept, as after the ASID fence.
 
 Formal properties
 -----------------
