@@ -75,7 +75,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Scrubber sweep with no lookup load, start to done | 130 cycles | 130 cycles | `make tb-scrub_sweep_idle` |
 | Urgent scrubber sweep, every slice taking a lookup each cycle | 258 cycles | 258 cycles | `make tb-scrub_sweep_urgent` |
 | Wait of a lookup for a freed tag, presented to accepted | | 128 to 138 cycles idle, 264 to 266 urgent | `make tb-scrub_sweep_idle`, `make tb-scrub_sweep_urgent` |
-| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles (VA fence, global command) and -3 to +1 (ASID fence), all answered no later than the acknowledge, none after it (run on its own, not in the CI run) | `make tb-hit_at_engine_start` |
+| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles after commands that probe (VA fence, global command by VA, remote commands by VA, HFENCE.VVMA) and -3 to +1 after commands that retire (ASID fence, remote commands by ASID, VMID or GPA, HFENCE.GVMA), all answered no later than the acknowledge (for a remote command, its L1 broadcast), none after it (each test run on its own, not in a CI run) | `make tb-hit_at_engine_start`, `make tb-hit_at_engine_start_remote`, `make tb-hit_at_engine_start_stage` |
 | Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 402 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
 | Local tag wait in the tag-map unit bench, under churn and with tags held past their sweep | 216 cycles in that bench | 139 cycles over 7,390 answers | `make test-ltag_map` |
 | Local tag wait with every tag held by a miss and a 2,500-cycle memory, default and `min` builds | the holder's answer plus 600 cycles | 9,639 cycles, 5 cycles after the first holding miss was answered (bound 20,344) | `make tb-tag_wait_slow_memory`, `make tb-tag_wait_slow_memory_min` |
