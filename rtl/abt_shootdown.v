@@ -121,6 +121,7 @@ module abt_shootdown #(
   reg [CMD_W-1:0] cur_cmd_reg;
   reg [NTAG-1:0] cur_cover_reg;
   reg cur_retire_reg;
+  reg [NTAG-1:0] scope_mask_reg;
   reg [NSLICE-1:0] prb_pend_reg;
   reg [NSLICE-1:0] prb_seen_reg;
   reg [1:0] drain_reg;
@@ -314,12 +315,15 @@ module abt_shootdown #(
   assign cur_flush = cur_stage == `ABT_STAGE_ALL;
 
   // rt_mask shows the covered tags for the whole scope cycle, even when
-  // nothing retires, so the map holds back acks of every covered tag.
+  // nothing retires, so the map holds back acks of every covered tag. The
+  // masks leave from scope_mask_reg rather than a decode of state_reg,
+  // because the map, the walker and the miss table use them early in the
+  // same cycle. They are gated with rst_n like the valid outputs.
   assign rt_valid = scope & cur_retire_reg;
-  assign rt_mask = scope ? cur_cover_reg : {NTAG{1'b0}};
+  assign rt_mask = rst_n ? scope_mask_reg : {NTAG{1'b0}};
   assign rs_valid = scope;
-  assign rs_mask = scope ? cur_cover_reg : {NTAG{1'b0}};
-  assign vsc_clr_mask = scope ? cur_cover_reg : {NTAG{1'b0}};
+  assign rs_mask = rst_n ? scope_mask_reg : {NTAG{1'b0}};
+  assign vsc_clr_mask = rst_n ? scope_mask_reg : {NTAG{1'b0}};
   assign flush_all = scope & cur_flush;
 
   // G cache, by GPA only for a single page
@@ -407,6 +411,16 @@ module abt_shootdown #(
       cur_cmd_reg <= cand_cmd_reg;
       cur_cover_reg <= start_scope;
       cur_retire_reg <= cand_retire_reg | (cand_split_check_reg & start_split);
+    end
+  end
+
+  // Scope masks. Loaded with start_scope in the start cycle, so the register
+  // equals cur_cover_reg while state_reg is ST_SCOPE and is zero otherwise.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scope_mask_reg <= {NTAG{1'b0}};
+    end else begin
+      scope_mask_reg <= start ? start_scope : {NTAG{1'b0}};
     end
   end
 

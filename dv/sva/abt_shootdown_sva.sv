@@ -39,6 +39,8 @@ module abt_shootdown_sva (
     input wire [`ABT_CMD_W-1:0] l1_inv_cmd,
     input wire busy,
     input wire [`ABT_CMD_W-1:0] cur_cmd_reg,
+    input wire scope,
+    input wire [`ABT_NLTAG-1:0] cur_cover_reg,
     input wire [`ABT_NLTAG-1:0] ltag_active,
     input wire [`ABT_NLTAG-1:0] ent_virt,
     input wire [`ABT_NLTAG*`ABT_VMID_W-1:0] ent_vmid,
@@ -140,6 +142,12 @@ module abt_shootdown_sva (
   assert property (rs_valid |-> (rs_mask & $past(prot_mask)) == '0);
   a_flush_all :
   assert property (flush_all |-> rt_valid && rt_mask == '1 && rs_mask == '1);
+
+  // The three masks come from one register, which must match the decode of
+  // the scope state and the command's cover in every cycle, reset included.
+  a_masks_registered :
+  assert property (@(posedge clk) disable iff (1'b0) rs_mask == (scope ? cur_cover_reg : '0) &&
+      rt_mask == rs_mask && vsc_clr_mask == rs_mask);
 
   // One command at a time, finished within its bound
   a_busy_no_take :

@@ -380,6 +380,7 @@ module shootdown_formal (
       assert (fn_ready == {NCORE{1'b0}} && !gq_ready && !lr_ready);
       assert (!complete);
       assert (prb_valid == {NSLICE{1'b0}} && !rs_valid && !rt_valid);
+      assert (rs_mask == {NTAG{1'b0}} && rt_mask == {NTAG{1'b0}} && vsc_clr_mask == {NTAG{1'b0}});
     end
   end
 
