@@ -131,7 +131,7 @@ edge, the left one, which faces the VS cache, the engine and the tag map in
 the floorplan below.
 
 The tag map passes the engine's retirement mask (``rt_mask``) to its
-``ltag_active`` outputs in the same cycle, with 117 ps of the map's own, so
+``ltag_active`` outputs in the same cycle, with 217 ps of the map's own, so
 ``syn/ltag_map_pins.tcl`` places each tag's two pins side by side on the
 edge that faces the engine.
 
@@ -578,7 +578,7 @@ at the start of a command. Times are in picoseconds after the clock.
        1,620, wire 240, miss table 590
    * - engine mark, tag map active mask, walker split report, engine
        retire register
-     - engine to 400, wire 23, tag map to 540, wire 218, walker to 1,330,
+     - engine to 300, wire 23, tag map to 540, wire 218, walker to 1,330,
        wire 90, engine 1,030
    * - engine retire register, tag map retire mask, slices, core ports and
        VS cache
@@ -632,6 +632,17 @@ wire that ends at 1,722 ps, 728 ps inside the cycle, so the split gives
 each unit its delay plus about 80%. At 94 ps per 100 um (nets on M2) the loop
 still has 602 ps left. The core port's stall reads ``wr_pending``, a flop
 of the miss table, which arrives by 440 ps.
+
+The engine's restart marks, retire mask and VS cache clear all leave from
+one register, which it loads with the command's scope in the start cycle.
+They do not pass the decode of its state, which spread over 32 outputs and
+missed the restart-mark split in the engine's layout. The retire mask is due
+at 300 ps. Before placement the engine delivers it at 152 ps
+(``make sta-abt_shootdown``), and after 23 ps of wire the tag map has
+217 ps to pass it on to ``ltag_active``. With the port buffers that pass
+took 131 ps after global routing in the map's layout
+(``make pnr-abt_ltag_map``). The engine's share, the wire and the map's
+share still add up to the 540 ps at which ``ltag_active`` is due.
 
 Running a layout
 ----------------
@@ -865,8 +876,9 @@ prints them. Slack is the worst over all paths at the slow (WC) and fast
 and taps, and time and memory are the whole flow's on an 8-core machine
 shared with other jobs. A run that was stopped and resumed from its last
 finished step counts only the steps that finished. Every layout below was
-made with the current constraints, in which every unit output must hold
-until 50 ps after the clock (Budgets).
+made with constraints in which every unit output must hold until 50 ps
+after the clock (Budgets). The engine's and the tag map's layouts predate
+the engine's mask register and the retire mask split at 300 ps.
 
 .. list-table::
    :header-rows: 1
@@ -954,16 +966,16 @@ The core port's worst setup path runs from the core request to
 ``lk_valid``, and the crossbar's from the lookup payload to the slices,
 which takes 1,712 ps of its 1,730 ps share.
 
-The engine misses its restart-mark split (340 ps) by 2.9 ps at the slow
-corner, from ``state_reg`` through the restart decode to ``rs_mask[2]``.
-The IO placer had spread the 32 marks over three edges of its die, so the
-decode's fan-out crossed the die. A second layout with the marks kept on
-one edge of the die missed by more
+In that layout the engine missed its restart-mark split (340 ps) by 2.9 ps
+at the slow corner, from ``state_reg`` through the restart decode to
+``rs_mask[2]``. The IO placer had spread the 32 marks over three edges of
+its die, so the decode's fan-out crossed the die. A second layout with the
+marks kept on one edge of the die missed by more
 (-18.4 ps at ``rs_mask[31]``, 7,636 cells, +14.8 ps hold at the fast
 corner, no DRC violation, 0.37 hours on two CPUs, 9.0 GB), so the decode's
-fan-out to 32 outputs, and not the pin spread, sets this path. The pin
-constraint is not kept, so the configuration gives the better layout, and
-the engine is a miss after two attempts, at -2.9 ps.
+fan-out to 32 outputs, and not the pin spread, set this path. The pin
+constraint is not kept. The marks now leave from a register (Budgets), and
+the engine has not been laid out again since.
 
 At the fast corner the worst hold slack of the scrubber, the core port, the
 PTE port and the link is at an output port. A flop's clock-to-output delay
@@ -1013,15 +1025,15 @@ flow's reports after global routing, with estimated parasitics.
        the start of its first pass. A second run was stopped at 60% of
        its first pass, to leave the machine to a CI run.
 
-The tag map misses setup on one path. On its 131 um die (Units), every
-endpoint but one that fails after global routing is an ``ltag_active``
-bit, and ``mr_key`` misses by 0.02 ps. The engine's ``rt_mask`` arrives at
-423 ps with its wire and ``ltag_active`` must leave by 540 ps, so the map
-has 117 ps for an OR gate and an inverter. With each tag's two pins side
-by side, the input buffer, the two gates and the output buffer still take
-131 ps after global routing. That share cannot hold the port buffers, so
-the path needs a different split or a change in the map before the unit
-can pass.
+The tag map missed setup on one path in its layout. On its 131 um die
+(Units), every endpoint but one that failed after global routing was an
+``ltag_active`` bit, and ``mr_key`` missed by 0.02 ps. The engine's
+``rt_mask`` was then due at 400 ps and arrived at 423 ps with its wire, and
+``ltag_active`` must leave by 540 ps, so the map had 117 ps for an OR gate
+and an inverter. With each tag's two pins side by side, the input buffer,
+the two gates and the output buffer took 131 ps after global routing. The
+split at 300 ps now gives the map 217 ps for that path (Budgets), and the
+map has not been laid out again with it.
 
 The walker, the command unit and the VS cache had no failing path after
 global routing. Their detailed routing needs more memory than the machine
@@ -1105,14 +1117,17 @@ the netlist that the target had just synthesized.
 The worst slacks of the units on this tree are below. No path of these
 units fails before placement, and the walk response loop (Paths that cross
 several units in one cycle) has 728 ps to share. The walker, the walk
-caches, the tag map, the PTE port, the command unit, the link and the
-scrubber were not timed again on this tree, because the merge changed
-neither their RTL nor their constraints. The hold column was taken while
-a unit output still had to hold only until 10 ps before the clock, and it
-has not been taken again with the current output minimum delays, except for
-the miss table. Its row was taken again after its context release became
-round-robin, and its hold figure (at the ``wr_id`` output, with the ideal
-clock) is one that the flow repairs after clock tree synthesis.
+caches, the PTE port, the command unit, the link and the scrubber were not
+timed again on this tree, because the merge changed neither their RTL nor
+their constraints. The hold column was taken while a unit output still had
+to hold only until 10 ps before the clock, and it has not been taken again
+with the current output minimum delays, except for the miss table, the
+engine and the tag map. The miss table's row was taken again after its
+context release became round-robin, and the engine's and the map's after
+the engine's masks moved to a register and the retire mask split to 300 ps.
+The failing hold figures (at the miss table's ``wr_id`` and the engine's
+``prb_mask`` outputs, with the ideal clock) are ones that the flow repairs
+after clock tree synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1131,9 +1146,13 @@ clock) is one that the flow repairs after clock tree synthesis.
      - ``wr_pending``
      - -6.4
    * - ``make sta-abt_shootdown``
-     - +26.7
-     - ``rs_mask``
-     - +27.0
+     - +59.4
+     - ``rt_valid`` (``rt_mask`` +148.0)
+     - -6.4
+   * - ``make sta-abt_ltag_map``
+     - +118.1
+     - ``tag_wait``
+     - +5.6
    * - ``make sta-abt_xbar``
      - +146.4
      - ``lk_grant``

@@ -215,8 +215,11 @@ split_cycle abt_miss_table {wr_pending*} abt_core_port {wr_pending} 200 320
 # walker's split report follows into the engine's registered retire
 # decision. The retirement itself starts from that register, and the map
 # sends the retire mask to the slices, the core ports and the VS cache
-# (through an OR with the engine's own clear in abt_top).
-split_cycle abt_shootdown {rt_mask*} abt_ltag_map {rt_mask*} 400 30
+# (through an OR with the engine's own clear in abt_top). The engine's mark
+# leaves from a flop, 152 ps after the clock before placement, so it is due
+# at 300 ps. After the wire that leaves the map 217 ps to pass it on to
+# ltag_active, which took 131 ps with the port buffers after global routing.
+split_cycle abt_shootdown {rt_mask*} abt_ltag_map {rt_mask*} 300 30
 split_cycle abt_ltag_map {ltag_active*} abt_walker {ltag_active*} 540 290
 split_cycle abt_ltag_map {ltag_active*} abt_slice {ltag_active*} 540 460
 split_cycle abt_ltag_map {ltag_active*} abt_shootdown {ltag_active*} 540 30

@@ -110,7 +110,7 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
-The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Every unit output must now hold until 50 ps after the clock, the same that every unit input assumes, so the layouts made before that correction no longer count. With the corrected constraints, the scrubber, the core port, the crossbar, the PTE port and the link have passed their layouts, the engine misses setup by 2.9 ps after two attempts, and the other units have not finished (Known issues). The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
+The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Every unit output must now hold until 50 ps after the clock, the same that every unit input assumes, so the layouts made before that correction no longer count. With the corrected constraints, the scrubber, the core port, the crossbar, the PTE port and the link have passed their layouts, the engine missed setup by 2.9 ps after two attempts before its masks moved to a register, and the other units have not finished (Known issues). The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
 
 ## Known issues
 
@@ -118,7 +118,7 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails. Under the constraints in which every unit output holds until 50 ps after the clock, which is what every unit input assumes, `abt_scrubber` (+99.6 ps setup at the slow corner, +8.5 ps hold at the fast corner), `abt_core_port` (+4.5 ps, +3.4 ps), `abt_pte_port` (+390.5 ps, +6.5 ps), `abt_xbar` (+18.2 ps, +32.2 ps) and `abt_xlink` (+74.9 ps, +9.0 ps) pass. `abt_shootdown` routes cleanly with +15.0 ps hold but misses its restart-mark split by 2.9 ps at the slow corner, and a second layout with the marks kept on one edge missed by 18.4 ps, so that pin constraint is not kept, so the engine is a miss after two attempts at -2.9 ps. `abt_ltag_map` misses setup by 13.6 ps after global routing on the feed-through from `rt_mask` to `ltag_active`, in its second attempt (a die at 25% utilization with the two pins of each tag side by side, after -238.1 ps on a 12% die). Its 117 ps share in the map is less than the port buffers and two gates take (131 ps), so the path needs a different split or an RTL change, and its detailed routing was stopped at 12 GB. `abt_walker` (+0.3 ps), `abt_cmd_regs` (+59.5 ps) and `abt_walk_cache_vs` (+61.5 ps) had no failing path after global routing, but their detailed routing was killed when the machine ran out of memory with other layouts routing beside them. `abt_walk_cache_g` stood at -33.9 ps after global routing, on its lookup page number to `lk_perm`, and its detailed routing was stopped to leave the machine to the CI run. `abt_slice` and `abt_miss_table` were not laid out with these constraints, because each needs 11 to 15 GB in detailed routing and must run alone on a quiet machine. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails. Under the constraints in which every unit output holds until 50 ps after the clock, which is what every unit input assumes, `abt_scrubber` (+99.6 ps setup at the slow corner, +8.5 ps hold at the fast corner), `abt_core_port` (+4.5 ps, +3.4 ps), `abt_pte_port` (+390.5 ps, +6.5 ps), `abt_xbar` (+18.2 ps, +32.2 ps) and `abt_xlink` (+74.9 ps, +9.0 ps) pass. `abt_shootdown` routed cleanly with +15.0 ps hold but missed its restart-mark split by 2.9 ps at the slow corner, through the decode of its state, and a second layout with the marks kept on one edge missed by 18.4 ps, so that pin constraint is not kept. `abt_ltag_map` missed setup by 13.6 ps after global routing on the feed-through from `rt_mask` to `ltag_active`, in its second attempt (a die at 25% utilization with the two pins of each tag side by side, after -238.1 ps on a 12% die), where its 117 ps share was less than the port buffers and two gates took (131 ps). Its detailed routing was stopped at 12 GB. The engine's masks now leave from a register, and the retire mask split moved from 400 ps to 300 ps, which gives the map 217 ps (`make sta-abt_shootdown` +148.0 ps at `rt_mask` before placement). Neither unit has been laid out again since. `abt_walker` (+0.3 ps), `abt_cmd_regs` (+59.5 ps) and `abt_walk_cache_vs` (+61.5 ps) had no failing path after global routing, but their detailed routing was killed when the machine ran out of memory with other layouts routing beside them. `abt_walk_cache_g` stood at -33.9 ps after global routing, on its lookup page number to `lk_perm`, and its detailed routing was stopped to leave the machine to the CI run. `abt_slice` and `abt_miss_table` were not laid out with these constraints, because each needs 11 to 15 GB in detailed routing and must run alone on a quiet machine. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
