@@ -327,17 +327,23 @@ module tb_ltag_map #(
     end
   endtask
 
+  // Port 0 fills every tag, and a miss then holds the first one, which is
+  // the least recently used
+  task automatic fill_and_pin_oldest(output int oldest);
+    reset_all();
+    for (int id = 0; id < NTAG; id++) begin
+      resolve(0, 100 + id);
+      if (id == 0) oldest = held_tag[0];
+    end
+    pinned[oldest] = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
   // The least recently used tag has a miss outstanding. A port that needs a
   // tag must retire one that nothing holds.
   task automatic evict_unheld();
     int lru_tag;
-    reset_all();
-    for (int id = 0; id < NTAG; id++) begin
-      resolve(0, 100 + id);
-      if (id == 0) lru_tag = held_tag[0];
-    end
-    pinned[lru_tag] = 1'b1;
-    repeat (2) @(negedge clk);
+    fill_and_pin_oldest(lru_tag);
     held[1] = 1'b0;
     context_id[1] = 400;
     waited[1] = 0;
@@ -355,13 +361,7 @@ module tb_ltag_map #(
   // checker's 600-cycle limit, which must still see a port left waiting.
   task automatic hold_elsewhere();
     int held_tag_id;
-    reset_all();
-    for (int id = 0; id < NTAG; id++) begin
-      resolve(0, 100 + id);
-      if (id == 0) held_tag_id = held_tag[0];
-    end
-    pinned[held_tag_id] = 1'b1;
-    repeat (2) @(negedge clk);
+    fill_and_pin_oldest(held_tag_id);
     context_id[1] = 500;
     waited[1] = 0;
     request[1] = 1'b1;
