@@ -155,4 +155,137 @@ module abt_tb_cover (
 
   c_start_remote_hit_after_3:
   cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) probe_hit_late && remote_history[5]);
+
+  // Global commands by the broadcast that ends them, and flush-all fences.
+  // The ports show a global command's fields only at its broadcast, which
+  // comes no earlier than the hit, so the offsets of the hits since the
+  // dequeue are kept until then.
+  logic start_all;
+  logic global_range;
+  logic global_context;
+  logic global_all;
+  logic [HISTORY-1:0] queue_history;
+  logic [HISTORY-1:0] all_history;
+  logic [HISTORY:0] queue_hits;
+  logic [HISTORY:0] queue_hits_kept;
+  logic [HISTORY:0] queue_offsets;
+  logic [HISTORY:0] all_hits;
+
+  always_comb begin
+    start_all = 1'b0;
+    for (int c = 0; c < `ABT_NCORE; c++)
+      if (tbif.req_valid[c] && tbif.req_ready[c] && tbif.req_op[c] == `ABT_OP_FENCE && tbif.req_kind[c] == 2'd3)
+        start_all = 1'b1;
+  end
+
+  assign queue_hits = {(HISTORY + 1){probe_hit}} & {queue_history, tbif.gq_fire};
+  assign queue_offsets = tbif.gq_fire ? queue_hits : queue_hits_kept | queue_hits;
+  assign all_hits = {(HISTORY + 1){probe_hit}} & {all_history, start_all};
+  assign global_range = tbif.inv_valid && tbif.inv_addr_en && tbif.inv_pages != '0;
+  assign global_context = tbif.inv_valid && !tbif.inv_addr_en && tbif.inv_stage != `ABT_STAGE_ALL;
+  assign global_all = tbif.inv_valid && tbif.inv_stage == `ABT_STAGE_ALL;
+
+  always_ff @(posedge tbif.clk) begin
+    if (!tbif.rst_n) begin
+      queue_history <= '0;
+      all_history <= '0;
+      queue_hits_kept <= '0;
+    end else begin
+      queue_history <= {queue_history[HISTORY-2:0], tbif.gq_fire};
+      all_history <= {all_history[HISTORY-2:0], start_all};
+      queue_hits_kept <= tbif.inv_valid ? '0 : queue_offsets;
+    end
+  end
+
+  c_start_range_hit_before_3:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_range && queue_offsets[0]);
+
+  c_start_range_hit_before_2:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_range && queue_offsets[1]);
+
+  c_start_range_hit_before_1:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_range && queue_offsets[2]);
+
+  c_start_range_hit_at:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_range && queue_offsets[3]);
+
+  c_start_range_hit_after_1:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_range && queue_offsets[4]);
+
+  c_start_range_hit_after_2:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_range && queue_offsets[5]);
+
+  c_start_range_hit_after_3:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_range && queue_offsets[6]);
+
+  c_start_context_hit_before_3:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_context && queue_offsets[0]);
+
+  c_start_context_hit_before_2:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_context && queue_offsets[1]);
+
+  c_start_context_hit_before_1:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_context && queue_offsets[2]);
+
+  c_start_context_hit_at:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_context && queue_offsets[3]);
+
+  c_start_context_hit_after_1:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_context && queue_offsets[4]);
+
+  c_start_context_hit_after_2:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_context && queue_offsets[5]);
+
+  c_start_context_hit_after_3:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) global_context && queue_offsets[6]);
+
+  // The block answers a lookup accepted at the start of a flush-all, or in
+  // the cycle after it, with a walk, which the rule allows. Those two
+  // offsets are covered by the miss of the swept lookup instead of a hit.
+  logic probe_accept;
+  logic probe_miss;
+  logic [1:0] queue_accepts;
+  logic [1:0] queue_accepts_kept;
+  logic [1:0] all_accepts;
+  logic [1:0] all_accepts_kept;
+
+  assign probe_accept = tbif.probe_on && tbif.req_valid[tbif.probe_core] && tbif.req_ready[tbif.probe_core] &&
+      tbif.req_op[tbif.probe_core] == `ABT_OP_LOOKUP && tbif.req_id[tbif.probe_core] == tbif.probe_id;
+  assign probe_miss = tbif.probe_on && tbif.rsp_valid[tbif.probe_core] && !tbif.rsp_hit[tbif.probe_core] &&
+      tbif.rsp_kind[tbif.probe_core] == `ABT_RSP_XLATE && tbif.rsp_id[tbif.probe_core] == tbif.probe_id;
+  assign queue_accepts = {probe_accept && queue_history[0], probe_accept && tbif.gq_fire} |
+      (tbif.gq_fire ? 2'b00 : queue_accepts_kept);
+  assign all_accepts = {probe_accept && all_history[0], probe_accept && start_all} | all_accepts_kept |
+      (global_all ? queue_accepts : 2'b00);
+
+  always_ff @(posedge tbif.clk) begin
+    if (!tbif.rst_n) begin
+      queue_accepts_kept <= '0;
+      all_accepts_kept <= '0;
+    end else begin
+      queue_accepts_kept <= tbif.inv_valid ? 2'b00 : queue_accepts;
+      all_accepts_kept <= probe_miss || probe_hit ? 2'b00 : all_accepts;
+    end
+  end
+
+  c_start_all_hit_before_3:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) (global_all && queue_offsets[0]) || all_hits[0]);
+
+  c_start_all_hit_before_2:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) (global_all && queue_offsets[1]) || all_hits[1]);
+
+  c_start_all_hit_before_1:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) (global_all && queue_offsets[2]) || all_hits[2]);
+
+  c_start_all_miss_at:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) probe_miss && all_accepts_kept[0]);
+
+  c_start_all_miss_after_1:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) probe_miss && all_accepts_kept[1]);
+
+  c_start_all_hit_after_2:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) (global_all && queue_offsets[5]) || all_hits[5]);
+
+  c_start_all_hit_after_3:
+  cover property (@(posedge tbif.clk) disable iff (!tbif.rst_n) (global_all && queue_offsets[6]) || all_hits[6]);
 endmodule

@@ -1625,6 +1625,7 @@ class abt_tests;
       "hit_at_engine_start": abt_tests_start::hit_at_engine_start(env);
       "hit_at_engine_start_remote": abt_tests_start::hit_at_engine_start_remote(env);
       "hit_at_engine_start_stage": abt_tests_start::hit_at_engine_start_stage(env);
+      "hit_at_engine_start_global": abt_tests_start::hit_at_engine_start_global(env);
       "random_remote_resets": abt_tests_start::random_remote_resets(env);
       "probe_behind_fill": abt_tests_probe::probe_behind_fill(env);
       default: env.fail($sformatf("unknown test %s", name));

@@ -26,7 +26,15 @@ class abt_tests_start;
     REMOTE_VS_VA,
     REMOTE_G_GPA,
     VS_FENCE,
-    G_FENCE
+    G_FENCE,
+    GLOBAL_RANGE,
+    GLOBAL_RANGE_LAST,
+    GLOBAL_RANGE_LONG,
+    GLOBAL_ASID,
+    GLOBAL_VMID,
+    GLOBAL_G_VMID,
+    GLOBAL_ALL,
+    LOCAL_ALL
   } kind_e;
 
   static abt_space host;
@@ -53,7 +61,15 @@ class abt_tests_start;
       REMOTE_VS_VA: return "remote_vs_va";
       REMOTE_G_GPA: return "remote_g_gpa";
       VS_FENCE: return "vs_fence";
-      default: return "g_fence";
+      G_FENCE: return "g_fence";
+      GLOBAL_RANGE: return "global_range";
+      GLOBAL_RANGE_LAST: return "global_range_last";
+      GLOBAL_RANGE_LONG: return "global_range_long";
+      GLOBAL_ASID: return "global_asid";
+      GLOBAL_VMID: return "global_vmid";
+      GLOBAL_G_VMID: return "global_g_vmid";
+      GLOBAL_ALL: return "global_all";
+      default: return "local_all";
     endcase
   endfunction
 
@@ -64,12 +80,70 @@ class abt_tests_start;
 
   static function bit is_guest(kind_e kind);
     return kind == REMOTE_VMID || kind == REMOTE_VS_VA || kind == REMOTE_G_GPA || kind == VS_FENCE ||
-        kind == G_FENCE;
+        kind == G_FENCE || kind == GLOBAL_VMID || kind == GLOBAL_G_VMID;
   endfunction
 
   static function bit is_g_stage(kind_e kind);
-    return kind == REMOTE_G_GPA || kind == G_FENCE;
+    return kind == REMOTE_G_GPA || kind == G_FENCE || kind == GLOBAL_G_VMID;
   endfunction
+
+  // Command staged for the global queue. The ranges hold the page as their
+  // third page of four, as the last of eight (the longest range that is
+  // probed) and as the tenth of sixteen (a range that retires).
+  static function abt_cmd_t global_command(kind_e kind);
+    abt_cmd_t c = '0;
+    bit [37:0] page = PAGE_VA[49:12];
+    case (kind)
+      GLOBAL_VA, GLOBAL_RANGE, GLOBAL_RANGE_LAST, GLOBAL_RANGE_LONG: begin
+        c.stage = `ABT_STAGE_HOST;
+        c.addr_en = 1;
+        c.asid_en = 1;
+        c.asid = ASID;
+        c.vpn = page;
+        if (kind == GLOBAL_RANGE) begin
+          c.vpn = page - 2;
+          c.pages = 3;
+        end
+        if (kind == GLOBAL_RANGE_LAST) begin
+          c.vpn = page - 7;
+          c.pages = 7;
+        end
+        if (kind == GLOBAL_RANGE_LONG) begin
+          c.vpn = page - 9;
+          c.pages = 15;
+        end
+      end
+      GLOBAL_ASID: begin
+        c.stage = `ABT_STAGE_HOST;
+        c.asid_en = 1;
+        c.asid = ASID;
+      end
+      GLOBAL_VMID: begin
+        c.stage = `ABT_STAGE_VS;
+        c.vmid_en = 1;
+        c.vmid = GUEST_VMID;
+      end
+      GLOBAL_G_VMID: begin
+        c.stage = `ABT_STAGE_G;
+        c.vmid_en = 1;
+        c.vmid = GUEST_VMID;
+      end
+      default: c.stage = `ABT_STAGE_ALL;
+    endcase
+    return c;
+  endfunction
+
+  // Staged once per sweep, since a push leaves the staging registers as they are
+  static task automatic stage_global(abt_env env, kind_e kind);
+    abt_cmd_t c = global_command(kind);
+    bit [1:0] resp;
+    env.reg_write(env.regs.REG_CMD_OP, {27'd0, c.vmid_en, c.asid_en, c.addr_en, c.stage}, resp);
+    env.reg_write(env.regs.REG_CMD_ASID, {16'd0, c.asid}, resp);
+    env.reg_write(env.regs.REG_CMD_VMID, {18'd0, c.vmid}, resp);
+    env.reg_write(env.regs.REG_CMD_ADDR_LO, {c.vpn[19:0], 12'd0}, resp);
+    env.reg_write(env.regs.REG_CMD_ADDR_HI, {14'd0, c.vpn[37:20]}, resp);
+    env.reg_write(env.regs.REG_CMD_PAGES, {16'd0, c.pages}, resp);
+  endtask
 
   // Command as the remote cluster sends it
   static function abt_cmd_t remote_command(kind_e kind, bit [49:0] gpa);
@@ -223,6 +297,7 @@ class abt_tests_start;
       VS_FENCE: f = abt_item::fence(`ABT_FENCE_HFENCE_VVMA, 1'b1, PAGE_VA, 1'b1, GUEST_ASID);
       G_FENCE:
       f = abt_item::fence(`ABT_FENCE_HFENCE_GVMA, 1'b1, {14'd0, guest_gpa(env)} >> 2, 1'b1, {2'b00, GUEST_VMID});
+      LOCAL_ALL: f = abt_item::fence(2'd3, 1'b0, 64'd0, 1'b0, 16'd0);
       default: ;
     endcase
 
@@ -350,28 +425,14 @@ class abt_tests_start;
   // command by VA, all from another core
   static task automatic hit_at_engine_start(abt_env env);
     abt_os os = new(env);
-    abt_cmd_t c = '0;
-    bit [1:0] resp;
     string missing = "";
 
     trace = $test$plusargs("START_TRACE");
     foreach (env.cores[i]) env.cores[i].gap_pct = 0;
     env.axil.delay_max = 0;
     setup(env, 1'b0);
-
-    // Staged once, since a push leaves the staging registers as they are
-    c.stage = `ABT_STAGE_HOST;
-    c.addr_en = 1;
-    c.asid_en = 1;
-    c.asid = ASID;
-    c.vpn = PAGE_VA[49:12];
     env.wait_link();
-    env.reg_write(env.regs.REG_CMD_OP, {27'd0, c.vmid_en, c.asid_en, c.addr_en, c.stage}, resp);
-    env.reg_write(env.regs.REG_CMD_ASID, {16'd0, c.asid}, resp);
-    env.reg_write(env.regs.REG_CMD_VMID, 32'd0, resp);
-    env.reg_write(env.regs.REG_CMD_ADDR_LO, {c.vpn[19:0], 12'd0}, resp);
-    env.reg_write(env.regs.REG_CMD_ADDR_HI, {14'd0, c.vpn[37:20]}, resp);
-    env.reg_write(env.regs.REG_CMD_PAGES, 32'd0, resp);
+    stage_global(env, GLOBAL_VA);
 
     sweep(env, os, VA_FENCE, missing);
     sweep(env, os, ASID_FENCE, missing);
@@ -427,6 +488,36 @@ class abt_tests_start;
 
     sweep(env, os, VS_FENCE, missing);
     sweep(env, os, G_FENCE, missing);
+
+    if (missing != "") env.fail($sformatf("lookup never presented at offsets:%s", missing));
+    env.drain();
+  endtask
+
+  // The same sweep for global commands by host VA range (four pages, eight
+  // pages ending at the page, sixteen pages), by host ASID, by guest VMID at
+  // the VS stage and at the G stage, and flush-all, and for a flush-all
+  // fence from core 0 (fence kind 3)
+  static task automatic hit_at_engine_start_global(abt_env env);
+    abt_os os = new(env);
+    string missing = "";
+    kind_e globals[$] = '{GLOBAL_RANGE, GLOBAL_RANGE_LAST, GLOBAL_RANGE_LONG, GLOBAL_ASID, GLOBAL_VMID, GLOBAL_G_VMID,
+                          GLOBAL_ALL};
+
+    trace = $test$plusargs("START_TRACE");
+    if (!env.gstage_en) begin
+      env.fail("the test needs the G stage");
+      return;
+    end
+    foreach (env.cores[i]) env.cores[i].gap_pct = 0;
+    env.axil.delay_max = 0;
+    setup(env, 1'b1);
+    env.wait_link();
+
+    foreach (globals[i]) begin
+      stage_global(env, globals[i]);
+      sweep(env, os, globals[i], missing);
+    end
+    sweep(env, os, LOCAL_ALL, missing);
 
     if (missing != "") env.fail($sformatf("lookup never presented at offsets:%s", missing));
     env.drain();
