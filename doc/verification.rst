@@ -358,6 +358,14 @@ Corner cases of the requirements
        from core 0's hgatp, after the VS-stage leaf moves to another guest
        page, and an HFENCE.GVMA by GPA and VMID after the G-stage leaf of
        that guest page moves.
+   * - ``hit_at_engine_start_global``
+     - As ``hit_at_engine_start``, for global commands from the queue and a
+       flush-all fence from core 0 (fence kind 3). The host commands are VA
+       ranges with ASID of four pages (the page third), eight pages (the
+       page last, the longest range that is probed) and sixteen pages (a
+       range that retires), an ASID, and flush-all. The guest commands are a
+       VMID at the VS stage after the VS-stage leaf moves and a VMID at the
+       G stage after the G-stage leaf moves.
    * - ``pte_checks``
      - Each check of the PTE check table alone, in each stage, with the
        expected fault kind. This includes misaligned leaves at levels 1 to 3
@@ -556,17 +564,28 @@ These cover points must each be hit:
 - a hit of a lookup to a covered page accepted at each offset from three
   cycles before an engine start to three after it (``c_start_hit_before_3``
   to ``c_start_hit_after_3``), and the same for the starts of HFENCE.VVMA
-  (``c_start_vs_hit_*``), of HFENCE.GVMA (``c_start_g_hit_*``) and of
-  remote commands (``c_start_remote_hit_*``)
+  (``c_start_vs_hit_*``), of HFENCE.GVMA (``c_start_g_hit_*``), of remote
+  commands (``c_start_remote_hit_*``), of global commands by a range of
+  more than one page (``c_start_range_hit_*``) and by ASID or VMID
+  (``c_start_context_hit_*``), and of flush-alls from the queue or a fence
+  (``c_start_all_*``, with a miss in place of the hit at the start and in
+  the cycle after it)
 
 The last group is testbench cover points in ``dv/tb/abt_tb_cover.sv``. They
-see the ports only and count the hits of the lookup that the three
+see the ports only and count the hits of the lookup that the four
 ``hit_at_engine_start`` tests mark, against fence handshakes (every kind,
-then HFENCE.VVMA and HFENCE.GVMA alone), dequeues of the global queue and
-remote starts. The ports show a remote start only in the next cycle, when
-``s_xlink_ready`` returns high after an address flit, so the remote points
-compare it with the hit of a cycle before. The report counts them with the
-RTL's cover points.
+then HFENCE.VVMA, HFENCE.GVMA and kind 3 alone), dequeues of the global
+queue and remote starts. The ports show a remote start only in the next
+cycle, when ``s_xlink_ready`` returns high after an address flit, so the
+remote points compare it with the hit of a cycle before. The ports show
+what a global command covers only in its L1 broadcast, so the range,
+context and flush-all points keep the offsets of the hits since the
+dequeue and count them at the broadcast, by its fields (``addr_en`` with a
+nonzero page count, no ``addr_en`` below stage ALL, and stage ALL). The
+block answers a lookup accepted at the start of a flush-all, or in the
+cycle after it, with a walk, which the legality rule allows, so
+``c_start_all_miss_at`` and ``c_start_all_miss_after_1`` count that miss.
+The report counts these points with the RTL's cover points.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -697,6 +716,16 @@ by address) and up to the first for one that retires (ASID fence, remote
 commands by ASID, VMID or GPA, HFENCE.GVMA), and held with ready low after
 that (see the exclusions below).
 
+The 21 range, context and flush-all points were counted on a coverage
+build of ``hit_at_engine_start_global`` run on its own (``make
+tb-hit_at_engine_start_global COVERAGE=1``), which hit all but the five
+excluded below. Its figures show the swept lookup hitting up to the second
+cycle after the start of the four-page and eight-page ranges, up to the
+first after the sixteen-page range and the commands by ASID and VMID, and
+held after that. After the start of a flush-all, from the queue or a fence,
+it hits when accepted in one of the three cycles before, misses when
+accepted in the start cycle or the cycle after it, and is held after that.
+
 Lines, arms and cover points that cannot be reached are excluded in
 ``dv/coverage/exclusions.txt``, each with its reason:
 
@@ -728,6 +757,15 @@ Lines, arms and cover points that cannot be reached are excluded in
      - An HFENCE.GVMA always retires, and a lookup presented in the second
        or third cycle after a retiring start is held with ready low and
        misses after its accept, as after the ASID fence.
+   * - Cover point ``c_start_range_hit_after_3``
+     - As ``c_start_hit_after_3``, for the three ranges of
+       ``hit_at_engine_start_global``.
+   * - Cover points ``c_start_context_hit_after_2``,
+       ``c_start_context_hit_after_3``, ``c_start_all_hit_after_2`` and
+       ``c_start_all_hit_after_3``
+     - As ``c_start_g_hit_after_2`` and ``c_start_g_hit_after_3``, for the
+       global commands by ASID and VMID and for the flush-alls from the
+       queue and from a fence, which all retire.
 
 Formal properties
 -----------------
