@@ -75,7 +75,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Scrubber sweep with no lookup load, start to done | 130 cycles | 130 cycles | `make tb-scrub_sweep_idle` |
 | Urgent scrubber sweep, every slice taking a lookup each cycle | 258 cycles | 258 cycles | `make tb-scrub_sweep_urgent` |
 | Wait of a lookup for a freed tag, presented to accepted | | 128 to 138 cycles idle, 264 to 266 urgent | `make tb-scrub_sweep_idle`, `make tb-scrub_sweep_urgent` |
-| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles after commands that probe (VA fence, global command by VA, remote commands by VA, HFENCE.VVMA) and -3 to +1 after commands that retire (ASID fence, remote commands by ASID, VMID or GPA, HFENCE.GVMA), all answered no later than the acknowledge (for a remote command, its L1 broadcast), none after it (each test run on its own, not in a CI run) | `make tb-hit_at_engine_start`, `make tb-hit_at_engine_start_remote`, `make tb-hit_at_engine_start_stage` |
+| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles after commands that probe (VA fence, global commands by VA and by VA ranges of 4 and 8 pages, remote commands by VA, HFENCE.VVMA) and -3 to +1 after commands that retire (ASID fence, global commands by a 16-page VA range, ASID or VMID, remote commands by ASID, VMID or GPA, HFENCE.GVMA). A flush-all, global or fence, gives hits accepted from -3 to -1, and lookups accepted at 0 and +1 miss. All hits answered no later than the acknowledge (for a remote command, its L1 broadcast), none after it (each test run on its own, not in a CI run) | `make tb-hit_at_engine_start`, `make tb-hit_at_engine_start_remote`, `make tb-hit_at_engine_start_stage`, `make tb-hit_at_engine_start_global` |
 | Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 402 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
 | Local tag wait in the tag-map unit bench, under churn and with tags held past their sweep | 216 cycles in that bench | 139 cycles over 7,390 answers | `make test-ltag_map` |
 | Local tag wait with every tag held by a miss and a 2,500-cycle memory, default and `min` builds | the holder's answer plus 600 cycles | 9,639 cycles, 5 cycles after the first holding miss was answered (bound 20,344) | `make tb-tag_wait_slow_memory`, `make tb-tag_wait_slow_memory_min` |
@@ -131,7 +131,7 @@ None of the items below is a known data corruption or hang of the block.
 | verification limit | tag wait bound | The 600-cycle wait holds when the retired tags that a port counts on have no holder at the end of their sweep. A tag retired while a miss holds it comes back only when that miss is answered, so with slow memory the wait follows the holder's walk (9,639 cycles with a 2,500-cycle memory and every tag held by a miss, `make tb-tag_wait_slow_memory`). The checker `a_tag_wait_limit` leaves out the cycles in which held tags leave the port short and adds a sweep for each tag retired in the cycle it is handed out. A steady stream of commands that retire a tag in each of its hand-out cycles would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. |
 | verification limit | context release order | The miss table frees one ready walk context per cycle, round-robin, so a ready context is freed within 15 cycles of waiting (`a_free_in_time`, worst wait 14 cycles in `make tb-release_under_quick_walks`). With the earlier lowest-index release, that test fails only through this assertion: its own check of the capped core's seventh miss passed on the old release too, because the old release never held all six of that core's contexts at once there. The formal miss table proof runs at two and three contexts, where both releases meet the bound. |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
-| verification limit | engine start cycle | A lookup to a covered page is presented from another core in every cycle from three before the start of a command to three after it. `tb-hit_at_engine_start` sweeps a VA fence, an ASID fence and a global command by VA on a host page, `tb-hit_at_engine_start_remote` five remote commands (host VA and ASID, host ASID, VMID at the VS stage, guest VA with ASID and VMID, GPA with VMID), and `tb-hit_at_engine_start_stage` an HFENCE.VVMA by guest VA and an HFENCE.GVMA by GPA on a guest page. Every such lookup accepted up to the second cycle after the start of a command that probes, or the first after one that retires (the ASID fence, the remote commands by ASID, VMID and GPA, and the HFENCE.GVMA), hit and answered no later than the acknowledge, or for a remote command no later than its L1 broadcast. A lookup presented later is held with ready low and misses, so the cover points `c_start_hit_after_3`, `c_start_vs_hit_after_3`, `c_start_g_hit_after_2`, `c_start_g_hit_after_3` and `c_start_remote_hit_after_3` are excluded. Global commands other than by host VA, VA ranges of more than one page and flushes of everything are not swept this way. |
+| verification limit | engine start cycle | A lookup to a covered page is presented from another core in every cycle from three before the start of a command to three after it. `tb-hit_at_engine_start` sweeps a VA fence, an ASID fence and a global command by VA on a host page, `tb-hit_at_engine_start_remote` five remote commands (host VA and ASID, host ASID, VMID at the VS stage, guest VA with ASID and VMID, GPA with VMID), `tb-hit_at_engine_start_stage` an HFENCE.VVMA by guest VA and an HFENCE.GVMA by GPA on a guest page, and `tb-hit_at_engine_start_global` global commands by host VA ranges with ASID (4 pages, 8 pages ending at the page, 16 pages), by host ASID, by VMID at the VS and at the G stage, and flush-all, and a flush-all fence (kind 3). Every such lookup accepted up to the second cycle after the start of a command that probes, or the first after one that retires (the ASID fence, the global commands by a 16-page range, ASID and VMID, the remote commands by ASID, VMID and GPA, and the HFENCE.GVMA), hit and answered no later than the acknowledge, or for a remote command no later than its L1 broadcast. After a flush-all the lookup hits only when accepted before the start and misses when accepted in the start cycle or the next. A lookup presented later is held with ready low and misses, so the cover points `c_start_hit_after_3`, `c_start_vs_hit_after_3`, `c_start_g_hit_after_2`, `c_start_g_hit_after_3`, `c_start_remote_hit_after_3`, `c_start_range_hit_after_3`, `c_start_context_hit_after_2`, `c_start_context_hit_after_3`, `c_start_all_hit_after_2` and `c_start_all_hit_after_3` are excluded. Global commands by guest VA or GPA, ranges at the VS and G stages, and remote ranges and flush-alls are not swept this way. |
 | verification limit | pipeline model cuts | To finish within five minutes, the Murphi pipeline model starts the engine in the cycle after the page-table edit and lets ASID fences name only the context with the split page (Aberlour-TLB formal models, Pipeline model). `tb-inval_on_leaf_return`, `tb-hit_at_engine_start`, `tb-resolve_during_retire` and `tb-waiting_miss_after_asid_fence` cover what the cuts leave out. `make model` took 189 s on two threads, 140 s of it in the link model, so a busier machine than the one it was measured on may bring it near the limit. |
 | verification limit | core request ready check | The core request monitor checks the ready rule of the interface specification (Core requests) from the ports only. It cannot see slot grants, maintenance or local tags, so it never flags a lookup that waits for a slice. A planted core port fault that holds lookups off with only one slot in flight owned passed eight top-level tests, and one that holds context writes off in the same stall fails `tb-ctxw_ordering`. |
 | testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
