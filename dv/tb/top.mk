@@ -20,6 +20,11 @@ $(BUILD)/tb/%/Vabt_tb: $(TB_DEPS)
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	+@$(VL_MAKE) -C $(@D) -f Vabt_tb.mk Vabt_tb >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# The nog and min builds run only a few short tests, so their models are
+# compiled at -Og, which takes a fifth less CPU than -O1 and runs a quarter
+# slower
+$(BUILD)/tb/nog/Vabt_tb $(BUILD)/tb/min/Vabt_tb: VL_OPT = -Og
+
 # Parallel test runs share a build, so the build itself is serialized
 define tb_bin
 .PHONY: tb-bin-$(1)
