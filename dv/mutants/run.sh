@@ -21,6 +21,7 @@ case $build in
   *) cov_build=$build/cov skip=":(exclude)$build" ;;
 esac
 export CCACHE_DIR="${CCACHE_DIR:-$(realpath -m "$build")/ccache}" CCACHE_BASEDIR="$root"
+cache_from=$(realpath -m "$build/cov")
 
 copy_tree() {
   mkdir -p "$1"
@@ -43,7 +44,7 @@ timed() {
 run_test() {
   local dir=$1 test=$2 log=$3 status cpu build
   read -r status build < <(timed "${log%.log}.build.log" timeout -k 30 "${MUTANT_BUILD_TIMEOUT:-1800}" \
-    make -C "$dir" -s --no-print-directory "bin-$test" BUILD="$cov_build" COVERAGE=1)
+    make -C "$dir" -s --no-print-directory "bin-$test" BUILD="$cov_build" COVERAGE=1 VL_CACHE_FROM="$cache_from")
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     echo time-out 0 "$build"
     return
@@ -116,7 +117,7 @@ run_one() {
   echo "$id	$verdict	$by	$((SECONDS - start))	$cpu	$build"
 }
 export -f copy_tree timed run_test run_one
-export root build out mode cov_build skip
+export root build out mode cov_build skip cache_from
 
 # Rows named in MUTANT_FIRST start first, so that no long row is left running
 # alone at the end

@@ -11,6 +11,13 @@ TB_VFLAGS := $(VL_EXE) --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMO
   -Irtl -I$(TB_DIR) -Idv/model -CFLAGS -I$(CURDIR)/sw/include \
   --x-assign unique --x-initial unique --top-module abt_tb $(COV_VFLAGS)
 TB_RUN_ARGS ?=
+
+# A mutant copy names the coverage build that filled the compiler cache. A
+# mutant that changes a generated header changes the precompiled header that
+# every file includes, so no compile is served, and its model is compiled at
+# -Og, which takes a fifth less CPU than -O1 and gives the same results.
+VL_CACHE_FROM ?=
+
 TEST_BINS += $(TB_BUILDS:%=$(BUILD)/tb/%/Vabt_tb)
 
 $(BUILD)/tb/%/Vabt_tb: $(TB_DEPS)
@@ -18,7 +25,11 @@ $(BUILD)/tb/%/Vabt_tb: $(TB_DEPS)
 	@$(VERILATOR) $(TB_VFLAGS) -GGSTAGE_EN=$(GSTAGE_$*) -GXLINK_EN=$(XLINK_$*) \
 	  --Mdir $(@D) -o Vabt_tb $(TB_RTL) $(TB_SVA) $(TB_SRCS) $(TB_DIR)/abt_tb_dpi.c \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
-	+@$(VL_MAKE) -C $(@D) -f Vabt_tb.mk Vabt_tb >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	+@opt=$(VL_OPT); \
+	if [ -n "$(VL_CACHE_FROM)" ] && ! cat $(@D)/*.h | cmp -s - <(cat $(VL_CACHE_FROM)/tb/$*/*.h 2>/dev/null); then \
+	  opt=-Og; echo "headers differ from $(VL_CACHE_FROM)/tb/$*, compiled at -Og" >> $(@D)/build.log; \
+	fi; \
+	$(VL_MAKE) OPT_FAST=$$opt -C $(@D) -f Vabt_tb.mk Vabt_tb >> $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # The nog and min builds run only a few short tests, so their models are
 # compiled at -Og, which takes a fifth less CPU than -O1 and runs a quarter

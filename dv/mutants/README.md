@@ -58,8 +58,11 @@ keeps the build folder at the same place in its tree. Verilator writes one C++ f
 (`--output-groups 24` joins only the small testbench class files), and ccache (`OBJCACHE=ccache`, cache under the build folder, with the `pch_defines` and `time_macros`
 sloppiness that it needs to store Verilator's precompiled header) then serves every
 compile that the mutant leaves unchanged from the coverage pass's own builds, so a top-level mutant only
-runs Verilator and compiles the few splits that hold its line. Without ccache on the path the runs still
-work, at full build time.
+runs Verilator and compiles the few splits that hold its line. A mutant that changes a generated header
+(M22 does, and in the last whole run no other row did) also changes the precompiled header that every model file includes, so none
+of those compiles is served. `run.sh` names the coverage build to the copy's make (`VL_CACHE_FROM`), and a top-level model whose
+headers differ from that build's is compiled at `-Og`, which takes about a fifth less CPU than `-O1` and
+gives the same results. Without ccache on the path the runs still work, at full build time.
 
 ## Results
 
