@@ -1526,11 +1526,13 @@ A step stops at its own limit or at the end of the run's budget of
 the run still ends inside the 120 minutes that CI allows. A step that finds
 no time left fails without starting. Whatever is left of a stopped step's
 session is killed. Each limit is at least half again its step's expected
-time on two CPUs, and the limits need not add up to the budget. We expect a
-healthy run on two CPUs to take about 85 minutes: ``test-cov`` about 47, from
-the two-CPU run below less the build savings that follow, and
-``formal-mutants`` about 33, half of its CPU time in the 8-CPU run. That
-estimate has not been checked by a whole run yet.
+time on two CPUs, and the limits need not add up to the budget. The last
+whole two-CPU run (commit c6615df, below) took 82 minutes and 161
+CPU-minutes. The last whole run, on six CPUs of commit 057186d, took
+101 CPU-minutes (README, results), and the compile settings below take
+about 3 CPU-minutes off that. If a two-CPU run of this tree takes the same
+CPU time, it will take about 50 minutes. That estimate has not been checked
+by a whole run.
 
 Formal and the mutants share a step because the longest proof
 (``xlink.both``, 8 to 21 CPU-minutes) runs on one CPU, and the mutant builds
@@ -1678,22 +1680,26 @@ CPU and wrote 80.7 MB of C++ in 219 files, about what it wrote on commit
      - 612
      - ``tb-smoke`` runs 4 times slower
 
-Every compile loads the 128 MB precompiled header, which costs about 0.9 s
+Every compile loads the 128 MB precompiled header, which costs 0.5 to 0.9 s
 of CPU, and 149 of the 219 files hold testbench classes of a few kilobytes.
-At 24 groups Verilator joins the small class files into a few groups and
+At 24 groups Verilator joins the slow-path class files into four groups and
 leaves every split of the RTL in a file of its own, so a mutant still
 misses the cache only on the splits that hold its line (two files for M03,
-one for M14). At 16 groups it also joins RTL splits in twos and threes, and
-every mutant row would then recompile whole groups. ``tb-smoke`` gives the
-same coverage data, byte for byte, from the models built at 0 and 24
+one for M14). The fast-path class files stay one to a file. On commit
+412038e they are 52 of the default model's 129 compiles, and a small one
+takes 0.8 s of CPU, most of it in loading the header. Verilator joins
+groups in file order, and the class files come after the RTL splits, so no
+group count joins them without joining RTL splits too. At 16 groups it
+joins RTL splits in twos and threes, and every mutant row would then
+recompile whole groups. ``tb-smoke`` gives the same coverage data, byte for byte, from the models built at 0 and 24
 groups. Built through ``make`` at 24 groups with a cold ccache, the default
 coverage model took 774 s of CPU with Verilator. From that cache,
 ``make mutants-ci`` with ``MUTANT_FILTER`` set to the core port and PTE port
 rows built M14 in 64 s and M31 in 67 s of CPU, with 245 of their 250
-compiles served, and both were killed. ``-O0`` was not taken, because the tests' run time would grow far
-more than the compile time shrinks. The walker bench's own ``-O1`` for every
-C++ file cost 4% of its build (100 s against 96 s), within the noise of
-these runs, and it was left as it is.
+compiles served, and both were killed. The walker bench's own ``-O1`` for
+every C++ file cost 4% of its build (100 s against 96 s), within the noise
+of these runs, and it was left as it is. On commit edb1d28 both walker
+builds took 90 s of CPU with it and 94 s without it.
 
 The longest tests were run by hand on the default coverage model, with the
 arguments of their ``make tb-<name>`` targets, two at a time on the same two
@@ -1733,6 +1739,195 @@ Together these twelve took 1,303 s of CPU, and each passed.
 
 ``tb-random_remote_resets`` is the newest and the longest, so it now starts
 first, and does not run alone at the end of the step.
+
+Compile settings
+~~~~~~~~~~~~~~~~
+
+The default and nolink coverage models are compiled with their fast-path
+C++ at ``-O1`` and their slow-path C++ (Verilator's ``__Slow`` files, which
+run once) at gcc's default ``-O0``. The nog and min models are compiled at
+``-Og``, because their eight tests take about 30 s of CPU together, while
+each of their builds costs as much as the default model's.
+
+A mutant copy whose generated headers differ from those of the coverage
+build is also compiled at ``-Og`` (``VL_CACHE_FROM`` in ``dv/tb/top.mk``).
+Such a mutant changes the precompiled header that every model file
+includes, so ccache serves none of the model's compiles and the row pays
+for a whole build. M22 is such a row, and in the last whole run it was the
+only top-level row that missed the cache in this way. A row whose headers
+match keeps ``-O1`` and the cache.
+
+The optimization level changes no result. We built commit 412038e with
+and without these settings on the shared 8-CPU machine, while layouts and
+other builds ran on it (load average 8 to 16). Each nog or min model was built
+from clean without a compiler cache (``CCACHE_DISABLE=1``), the ``-O1`` and
+``-Og`` builds side by side with one job each, so that both saw the same
+load. The eight tests ran through the test runner two at a time, with the
+seeds of their targets. The mutant rows ran through the runner with a
+one-row ``MUTANT_TABLE``, one after another, each from the same cache of a
+coverage build of the default model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - Build or run
+     - ``-O1`` CPU (s)
+     - ``-Og`` CPU (s)
+     - Measured with
+   * - nog model, Verilator included
+     - 342
+     - 259
+     - ``make tb-bin-nog`` with ``COVERAGE=1``
+   * - min model, Verilator included
+     - 337
+     - 270
+     - ``make tb-bin-min`` with ``COVERAGE=1``
+   * - the eight nog and min tests
+     - 29.0
+     - 36.8
+     - ``make tb-<name>`` with ``COVERAGE=1``
+   * - M22 row, build
+     - 311
+     - 251
+     - ``make mutants-ci``
+   * - M22 row, kill run
+     - 0.5
+     - 0.6
+     - ``make mutants-ci``
+
+Each of the eight tests passed both ways and wrote the same log and, byte
+for byte, the same coverage data file. M22 was killed both ways by
+``tb-walk_slot_starvation`` with the same log, in which
+``a_response_own_vpn`` and ``a_response_key`` of core 3 fire in cycle
+6,715,000. The cache served 7 of the M22 copy's 129 compiles at ``-O1``
+(the Verilator run-time library and the DPI file) and 6 at ``-Og``. M03,
+whose headers match, was built at ``-O1`` from the same cache in 35 s of
+CPU with 127 of its 129 compiles served, and was killed. Built one after
+another with two jobs each, the nog and min models took 379 and 375 s at
+``-O1`` and 268 and 293 s at ``-Og``. Together the settings take about
+200 s of CPU off a CI run, about 3% of it.
+
+The settings that were not taken were measured on commit edb1d28, on the
+same machine, under a load that varied so much that one build took from
+326 s to 510 s of CPU at different hours. So a setting is compared with a
+build or run that was started beside it, except where the table says that
+they ran one after another. Each model was verilated with the Verilator
+command of its ``make COVERAGE=1`` target and compiled with the generated
+makefile (``make -j1``, no compiler cache), with the ``OPT_FAST``,
+``OPT_SLOW`` or ``OPT_GLOBAL`` of the setting. The tests ran with the
+arguments of their ``make tb-<name>`` targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Setting
+     - CPU (s)
+     - Outcome
+   * - nog model at ``-O0`` instead of ``-Og``
+     - build 243 against 293, ``tb-random_short_nog`` 51 against 12.5
+     - not taken
+   * - default model, ``-Og`` instead of ``-O1``
+     - ``tb-random_remote_resets`` 230 against 187,
+       ``tb-shootdown_bound_full_load`` 123 against 96,
+       ``tb-reset_in_traffic`` 141 against 116
+     - not taken, the tests of the default and nolink models grow by more
+       than their builds shrink
+   * - ``-O1`` with ``-fno-ipa-modref``, and with ``-fno-tree-dse`` too
+     - build 366 and 379 against 334 at ``-O1``, one after another
+     - no gain
+   * - slow-path C++ at ``-O1`` or ``-Os``
+     - the coverage set-up file alone ran past 1,750 s, against 16 s at
+       ``-O0``
+     - kept at ``-O0``
+   * - Verilator's run-time library at ``-O2`` instead of ``-Os``
+     - ``tb-shootdown_bound_full_load`` 94 against 96 and 100,
+       ``tb-random_single`` 28.0 against 27.6 and 27.7
+     - no gain
+   * - ``--output-groups 8``
+     - build 385 against 326 at 24 groups, one after another
+     - not taken, gcc's time grows faster than the size of a file
+   * - clang 14 instead of gcc 12, per file, one after another
+     - RTL splits 3.3 to 5.8 against 6.5 to 7.6, the largest class file 32
+       against 11, the coverage set-up file 41 against 17
+     - not taken, and ``.ci/run`` does not install clang
+   * - ``--no-decoration``
+     - Verilator 26.5 against 27.5
+     - no gain
+
+The nolink model was left at ``-O1``, because its nine tests take 188 s of
+CPU and would grow by about 47 s at ``-Og``, against about 80 s saved in its
+build. The unit benches were left as they are: at ``-Og`` their five builds
+took 242 s against 281 s, but ``test-walker`` ran 16.1 s against 12.4 s, and
+it is also the kill test of the walker's mutant rows. A mutant row is not
+built at ``-O0`` either, because a long kill run (the watchdog kill of M23
+takes 130 s at ``-O1``) could grow fivefold.
+
+For ``xlink.both``, the longest proof, we ran ABC on the AIG that sby writes
+for the task, with the task's ``pdr -v -l`` and with other preparations of
+the same model, three at a time. Every variant proved the property, and
+none was faster than the task as it stands: ``pdr`` alone took 349 s and,
+in another run, 512 s, ``scorr`` before it 623 s, ``dc2; scorr; dc2``
+before it 480 s, ``fold -s`` 524 s and ``pdr`` without the anytime schedule
+639 s. The task was left as it is.
+
+The six-CPU run of commit 057186d shows where the CPU of a run goes. Its
+log gives the CPU time of each step, each build and each mutant row, and
+the test runs are the rest of ``test-cov``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part of the run on commit 057186d
+     - CPU (s)
+     - Share
+   * - ``lint-elab``
+     - 154
+     - 3%
+   * - Four top-level coverage builds at ``-O1``, Verilator included
+     - 1,576
+     - 26%
+   * - Five unit bench builds
+     - 308
+     - 5%
+   * - The 93 test runs, and make's own work in that step
+     - 1,782
+     - 29%
+   * - ``coverage-ci`` and ``qemu-ci``
+     - 18
+     -
+   * - Mutant row builds (M22 333, the 17 other top-level rows 31 to 40
+       each, the 11 unit rows 8 to 24 each)
+     - 1,052
+     - 17%
+   * - Mutant kill runs
+     - 181
+     - 3%
+   * - The rest of ``formal-mutants``: the formal tasks, the eqy proofs
+       of M02 and M24 (``xlink.both`` took 768 s and M02 584 s of wall
+       time) and the mutant copies
+     - 994
+     - 16%
+   * - whole run
+     - 6,065
+     -
+
+On commit 412038e, with two jobs (``NPROC=2``) under a load average of 9
+to 14, ``make lint-elab`` took 134 s of CPU and 68 s of wall time, and the
+default coverage model took 345 s of CPU and 200 s from clean (``make tb-bin-default`` with
+``COVERAGE=1`` and ``CCACHE_DISABLE=1``), 22 s of it in Verilator. Through
+a cold compiler cache the same build took 355 s, with 129 compiles.
+
+The longest kill run is M23's, 130 s, because the mutant hangs every
+register access and only the 400,000-cycle watchdog ends the test. Four of
+its five other tests end the same way (``tb-reg_reset_values`` passes), and
+the interface specification sets no bound on a register access that a
+shorter check could use. No model is built twice in one run, no test or
+formal task is listed twice, and the formal tasks run only in
+``formal-mutants``. A mutant copy verilates its model again, and the QEMU
+cross-check builds a small model of its own.
 
 Status
 ------
