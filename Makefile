@@ -124,8 +124,9 @@ mutants:
 mutants-ci:
 	@MUTANT_MODE=kill bash dv/mutants/run.sh
 
-# M23 and M14 have the longest kill runs, so these rows start first
-MUTANT_FIRST ?= M23 M14
+# M22 misses the compiler cache on its model's files, and M23 and M14 have
+# the longest kill runs, so these rows start first
+MUTANT_FIRST ?= M22 M23 M14
 export MUTANT_FIRST
 
 # CI steps, one after another, each under its own limit in minutes and under
