@@ -92,8 +92,8 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
 | Mutants killed, proved equivalent or waived (33 rows) | all 33, at most two waived | 29 killed, 2 equivalent (eqy), 2 waived, all 33 in CI | `make mutants-ci` |
-| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | 2,308 s (38 minutes), 6,065 s CPU, every step passing, on commit 057186d pinned to six CPUs of an 8-CPU machine that was also running a unit layout and other builds: install 17 s, `lint-elab` 87 s (154 s CPU), `test-cov` 1,419 s (3,666 s CPU, 93 of 93 tests), `coverage-ci` 2 s, `qemu-ci` 14 s, `formal-mutants` 769 s (2,227 s CPU, `xlink.both` 768 s, 2,849 of 3,033 mutant compiles served by the cache). Later commits change only documents | `bash .ci/run` |
-| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not run on this tree. On commit c6615df it took 4,922 s (82 minutes) and 9,654 s of CPU. This tree's six-CPU run took 6,065 s of CPU, so on two CPUs it needs at least 51 minutes | `bash .ci/run` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | 2,308 s (38 minutes), 6,065 s CPU, every step passing, on commit 057186d pinned to six CPUs of an 8-CPU machine that was also running a unit layout and other builds: install 17 s, `lint-elab` 87 s (154 s CPU), `test-cov` 1,419 s (3,666 s CPU, 93 of 93 tests), `coverage-ci` 2 s, `qemu-ci` 14 s, `formal-mutants` 769 s (2,227 s CPU, `xlink.both` 768 s, 2,849 of 3,033 mutant compiles served by the cache). Later commits register the shootdown engine's masks, add start-cycle tests, and compile the nog and min models and M22's mutant row at `-Og`, which takes about 200 s of CPU off a run and changes no result (Aberlour-TLB verification plan, Compile settings) | `bash .ci/run` |
+| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not run on this tree. On commit c6615df it took 4,922 s (82 minutes) and 9,654 s of CPU. The six-CPU run of commit 057186d took 6,065 s of CPU, and the compile settings added since take about 200 s off that, so on two CPUs a run needs at least 49 minutes, more for the tests added since | `bash .ci/run` |
 
 The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`).
 
@@ -122,8 +122,8 @@ None of the items below is a known data corruption or hang of the block.
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
-| open item | CI time | The whole run of this tree took 101 CPU-minutes (`test-cov` 61, `formal-mutants` 37) on six CPUs, against 161 on commit c6615df, but it was not run on two CPUs, so its two-CPU time is an estimate (at least 51 minutes). Part of the drop is M08's row, which left the table and had cost a whole model build (755 s of CPU), and part is the lighter load of the machine, which this measure does not separate out. |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In this tree's CI run the cache served 2,849 of 3,033 mutant compiles. M22's row missed more of the cache than the others and took 333 s of build CPU. M02's eqy proof took 584 s in that run. |
+| open item | CI time | The whole run of commit 057186d took 101 CPU-minutes (`test-cov` 61, `formal-mutants` 37) on six CPUs, against 161 on commit c6615df, but it was not run on two CPUs, so the two-CPU time of this tree is an estimate (at least 49 minutes, with the compile settings added since). Part of the drop is M08's row, which left the table and had cost a whole model build (755 s of CPU), and part is the lighter load of the machine, which this measure does not separate out. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 057186d the cache served 2,849 of 3,033 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles (333 s of build CPU at `-O1` in that run). Its model is now compiled at `-Og`, which took 251 s against 311 s at `-O1` when the row was run alone on commit 412038e (`make mutants-ci` with a one-row `MUTANT_TABLE`). M02's eqy proof took 584 s in that run. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The default link proofs pass with the register (`make formal-xlink.both`, abc pdr, 991 s CPU, and `xlink.reset`), as do the non-default `xlink.safety` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
