@@ -18,7 +18,8 @@ FORMAL_TASKS := $(foreach job,$(FORMAL_JOBS),$(addprefix $(basename $(notdir $(j
     END { if (chosen) for (i = 1; i <= chosen; i++) print marked[i]; else for (i = 1; i <= count; i++) print all[i] }' $(job))))
 
 # Tasks outside the default group, run by hand as make formal-<job>.<task>
-FORMAL_EXTRA := nostale.walks2 nostale.bmc2 nostale.cover2 nostale_tags.bmc
+FORMAL_EXTRA := nostale.walks2 nostale.bmc2 nostale.cover2 nostale_tags.bmc \
+  xlink.safety xlink.progress xlink.full xlink.cover
 
 # The longest task starts first, so that it does not run alone at the end
 FORMAL_FIRST := xlink.both
