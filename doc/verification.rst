@@ -740,13 +740,17 @@ checker bound into the unit, so it also runs in every top-level test.
 side, and fails on any result other than PASS unless the README lists the
 job as a failing proof. The two-core no-stale tasks run by hand as
 ``make formal-nostale.walks2`` (and ``bmc2``, ``cover2``), the tag-life
-trace as ``make formal-nostale_tags.bmc``, and the other tasks with
-``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
-shared, loaded machine, where the default tasks took 355 s of CPU and six
-minutes in all before the ``nostale`` job. The default ``nostale`` tasks
-and the ``nostale_tags`` rows were measured again on the present tree, each
-task with its own make target, on a machine with a load of about 20 on eight
-cores, and so were the ``ltag_map`` and ``shootdown`` rows. The other
+trace as ``make formal-nostale_tags.bmc``, the other link tasks as
+``make formal-xlink.progress`` (and ``safety``, ``full``, ``cover``), and
+the rest with ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from
+one run on a shared, loaded machine, where the default tasks took 355 s of
+CPU and six minutes in all before the ``nostale`` job. The default
+``nostale`` tasks and the ``nostale_tags`` rows were measured again on the
+present tree, each task with its own make target, on a machine with a load
+of about 20 on eight cores, and so were the ``ltag_map`` and ``shootdown``
+rows. The ``xlink`` rows are from the present tree as well, each task run
+alone with its own make target at a load of about 10, and ``full`` took
+3.9 GB of memory at its peak. The other
 ``nostale`` rows are from earlier trees and have not been run since the
 lookup pipeline gained its input register.
 
@@ -830,7 +834,7 @@ lookup pipeline gained its input register.
        within 32 cycles.
      - abc pdr, unbounded
      - PASS
-     - 294 s
+     - 376 s
      - ``make formal``
    * - ``xlink`` ``reset``
      - One link of each build with free inputs. Every ready and valid output
@@ -896,28 +900,29 @@ lookup pipeline gained its input register.
      - As ``both``, with side 0 reset only at the start
      - abc pdr, unbounded
      - PASS
-     - 124 s
-     - by hand
+     - 458 s
+     - ``make formal-xlink.progress``
    * - ``xlink`` ``safety``
      - As ``progress`` without the two bounds and their helpers
      - abc pdr, unbounded
      - PASS
-     - 306 s
-     - by hand
+     - 270 s
+     - ``make formal-xlink.safety``
    * - ``xlink`` ``full``
      - As ``progress``, with the real 1,024-cycle drain instead of the cut
      - abc pdr, unbounded
      - PASS
-     - 1,027 s
-     - by hand
+     - 1,566 s
+     - ``make formal-xlink.full``
    * - ``xlink`` ``cover``
      - Four commands outstanding each way, an acknowledge after a full pass
-       through the peer engine on each side, and a command acknowledged after
-       side 1 restarted (step 76)
+       through the peer engine on each side, a command acknowledged after
+       side 1 restarted (step 77), and a command held across a reset of its
+       sender and then applied
      - smtbmc yices, depth 80
      - PASS
-     - 58 s
-     - by hand
+     - 45 s
+     - ``make formal-xlink.cover``
    * - ``ltag_map`` ``bmc``
      - The ``prove`` properties at the full 32 tags and eight ports
      - smtbmc boolector, bounded, depth 10
