@@ -124,7 +124,7 @@ None of the items below is a known data corruption or hang of the block.
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
 | open item | CI time | The whole run of commit 057186d took 101 CPU-minutes (`test-cov` 61, `formal-mutants` 37) on six CPUs, against 161 on commit c6615df, but it was not run on two CPUs, so the two-CPU time of this tree is an estimate (at least 49 minutes, with the compile settings added since). Part of the drop is M08's row, which left the table and had cost a whole model build (755 s of CPU), and part is the lighter load of the machine, which this measure does not separate out. |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 057186d the cache served 2,849 of 3,033 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles (333 s of build CPU at `-O1` in that run). Its model is now compiled at `-Og`, which took 251 s against 311 s at `-O1` when the row was run alone on commit 412038e (`make mutants-ci` with a one-row `MUTANT_TABLE`). M02's eqy proof took 584 s in that run. |
-| verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
+| verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs in CI cut the 1,024-cycle drain counter and prove its length in a separate task (the full drain is proved by `make formal-xlink.full`, outside CI), and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
 | verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 376 s CPU), `make formal-xlink.reset` (under 1 s), `make formal-xlink.progress` (458 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,566 s CPU, 26 minutes, 3.9 GB peak), `make formal-xlink.safety` (270 s) and `make formal-xlink.cover` (smtbmc, all five points, 45 s). The pdr time of `xlink.both` varies from run to run on one tree (991 s CPU in an earlier run). The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
 | verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
