@@ -40,22 +40,22 @@ module abt_walker_step #(
     input wire [`ABT_GPERM_W-1:0] gc_perm,
 
     // next memory reference
-    output reg read,
-    output reg [`ABT_PA_W-1:0] read_addr,
+    output wire read,
+    output wire [`ABT_PA_W-1:0] read_addr,
 
     // next context state
-    output reg next_gstage,
+    output wire next_gstage,
     output reg [1:0] next_vs_level,
-    output reg [1:0] next_g_level,
-    output reg [`ABT_GPPN_W-1:0] next_g_gpn,
-    output reg next_g_final,
+    output wire [1:0] next_g_level,
+    output wire [`ABT_GPPN_W-1:0] next_g_gpn,
+    output wire next_g_final,
     output reg [`ABT_VSPERM_W-1:0] next_vs_perm,
     output reg [`ABT_SIZE_W-1:0] next_vs_size,
 
     // walk-cache insertions
-    output reg vsc_ins,
-    output reg [1:0] vsc_ins_level,
-    output reg [`ABT_PPN_W-1:0] vsc_ins_ppn,
+    output wire vsc_ins,
+    output wire [1:0] vsc_ins_level,
+    output wire [`ABT_PPN_W-1:0] vsc_ins_ppn,
     output reg gc_ins,
     output reg [`ABT_GPPN_W-1:0] gc_ins_gpn,
     output reg [`ABT_SIZE_W-1:0] gc_ins_size,
@@ -63,12 +63,12 @@ module abt_walker_step #(
     output reg [`ABT_GPERM_W-1:0] gc_ins_perm,
 
     // result
-    output reg done,
-    output reg [`ABT_FAULT_W-1:0] fault,
-    output reg implicit,
-    output reg [`ABT_GPA_W-1:0] gpa,
+    output wire done,
+    output wire [`ABT_FAULT_W-1:0] fault,
+    output wire implicit,
+    output wire [`ABT_GPA_W-1:0] gpa,
     output reg [`ABT_XL_W-1:0] xlate,
-    output reg split
+    output wire split
 );
 
   localparam GSTAGE_ON = (GSTAGE_EN != 0);
@@ -149,6 +149,34 @@ module abt_walker_step #(
   reg [1:0] table_level;
   reg final_walk;
 
+  // outcome without the G-cache answer
+  reg base_read;
+  reg [`ABT_PA_W-1:0] base_read_addr;
+  reg base_next_gstage;
+  reg [1:0] base_next_g_level;
+  reg base_vsc_ins;
+  reg [1:0] base_vsc_ins_level;
+  reg [`ABT_PPN_W-1:0] base_vsc_ins_ppn;
+  reg base_done;
+  reg [`ABT_FAULT_W-1:0] base_fault;
+  reg base_implicit;
+  reg [`ABT_GPA_W-1:0] base_gpa;
+  reg [`ABT_XL_W-1:0] base_xlate;
+  reg base_split;
+
+  // outcomes of the G-cache answer
+  wire walk_in_range;
+  wire table_perm_ok;
+  wire table_hit;
+  wire table_fault;
+  wire final_hit;
+  wire final_fault;
+  wire g_miss;
+  wire gc_smaller;
+  wire [11:0] table_offset;
+  wire [`ABT_GPA_W-1:0] table_gpa;
+  wire [`ABT_GPA_W-1:0] final_gpa;
+
   assign two_stage = GSTAGE_ON & virt & gmode;
   assign pte_ppn = pte[`ABT_PTE_PPN_R];
   assign pte_gperm = {
@@ -186,30 +214,30 @@ module abt_walker_step #(
   assign g_root_addr = {groot[43:2], gc_key[37:27], 3'b000};
   assign g_next_index = (g_level == 2'd3) ? g_gpn[26:18] : (g_level == 2'd2) ? g_gpn[17:9] : g_gpn[8:0];
 
+  // Each step ends in exactly one of a read, a result, a table walk or a
+  // final walk. The last two wait for the G-cache answer below.
   always @(*) begin
-    read = 1'b0;
-    read_addr = {`ABT_PA_W{1'b0}};
-    next_gstage = gstage;
+    base_read = 1'b0;
+    base_read_addr = {`ABT_PA_W{1'b0}};
+    base_next_gstage = gstage;
     next_vs_level = vs_level;
-    next_g_level = g_level;
-    next_g_gpn = g_gpn;
-    next_g_final = g_final;
+    base_next_g_level = g_level;
     next_vs_perm = vs_perm;
     next_vs_size = vs_size;
-    vsc_ins = 1'b0;
-    vsc_ins_level = 2'd0;
-    vsc_ins_ppn = {`ABT_PPN_W{1'b0}};
+    base_vsc_ins = 1'b0;
+    base_vsc_ins_level = 2'd0;
+    base_vsc_ins_ppn = {`ABT_PPN_W{1'b0}};
     gc_ins = 1'b0;
     gc_ins_gpn = g_gpn;
     gc_ins_size = pte_size;
     gc_ins_ppn = pte_ppn;
     gc_ins_perm = pte_gperm;
-    done = 1'b0;
-    fault = `ABT_FAULT_NONE;
-    implicit = 1'b0;
-    gpa = {`ABT_GPA_W{1'b0}};
-    xlate = {`ABT_XL_W{1'b0}};
-    split = 1'b0;
+    base_done = 1'b0;
+    base_fault = `ABT_FAULT_NONE;
+    base_implicit = 1'b0;
+    base_gpa = {`ABT_GPA_W{1'b0}};
+    base_xlate = {`ABT_XL_W{1'b0}};
+    base_split = 1'b0;
     table_walk = 1'b0;
     table_level = ROOT_LEVEL;
     final_walk = 1'b0;
@@ -217,20 +245,20 @@ module abt_walker_step #(
     if (op_start) begin
       // walk start
       if (virt && !GSTAGE_ON) begin
-        done  = 1'b1;
-        fault = `ABT_FAULT_ACCESS;
+        base_done  = 1'b1;
+        base_fault = `ABT_FAULT_ACCESS;
       end else if (smode) begin
         if (vsc_hit) begin
-          read = 1'b1;
-          read_addr = {vsc_ppn, vs_index(vpn[35:0], vsc_level), 3'b000};
-          next_gstage = 1'b0;
+          base_read = 1'b1;
+          base_read_addr = {vsc_ppn, vs_index(vpn[35:0], vsc_level), 3'b000};
+          base_next_gstage = 1'b0;
           next_vs_level = vsc_level;
         end else if (two_stage) begin
           table_walk = 1'b1;
         end else begin
-          read = 1'b1;
-          read_addr = {sppn, vs_index(vpn[35:0], ROOT_LEVEL), 3'b000};
-          next_gstage = 1'b0;
+          base_read = 1'b1;
+          base_read_addr = {sppn, vs_index(vpn[35:0], ROOT_LEVEL), 3'b000};
+          base_next_gstage = 1'b0;
           next_vs_level = ROOT_LEVEL;
         end
       end else if (two_stage) begin
@@ -238,32 +266,32 @@ module abt_walker_step #(
         next_vs_size = `ABT_SIZE_512G;
         final_walk   = 1'b1;
       end else begin
-        done = 1'b1;
-        xlate[`ABT_XL_PPN_R] = {6'd0, vpn};
-        xlate[`ABT_XL_SIZE_R] = `ABT_SIZE_4K;
-        xlate[`ABT_XL_VSPERM_R] = BARE_VSPERM;
-        xlate[`ABT_XL_GPERM_R] = virt ? BARE_GPERM : NO_GPERM;
-        xlate[`ABT_XL_GPPN_R] = virt ? vpn : {`ABT_GPPN_W{1'b0}};
+        base_done = 1'b1;
+        base_xlate[`ABT_XL_PPN_R] = {6'd0, vpn};
+        base_xlate[`ABT_XL_SIZE_R] = `ABT_SIZE_4K;
+        base_xlate[`ABT_XL_VSPERM_R] = BARE_VSPERM;
+        base_xlate[`ABT_XL_GPERM_R] = virt ? BARE_GPERM : NO_GPERM;
+        base_xlate[`ABT_XL_GPPN_R] = virt ? vpn : {`ABT_GPPN_W{1'b0}};
       end
     end else if (pte_err) begin
-      done  = 1'b1;
-      fault = `ABT_FAULT_ACCESS;
+      base_done  = 1'b1;
+      base_fault = `ABT_FAULT_ACCESS;
     end else if (!gstage) begin
       // VS-stage or single-stage PTE
       if (pte_fault) begin
-        done  = 1'b1;
-        fault = `ABT_FAULT_PAGE;
+        base_done  = 1'b1;
+        base_fault = `ABT_FAULT_PAGE;
       end else if (!pte_leaf) begin
         if (two_stage) begin
           table_walk  = 1'b1;
           table_level = vs_level - 2'd1;
         end else begin
-          read = 1'b1;
-          read_addr = {pte_ppn, vs_index(vpn[35:0], vs_level - 2'd1), 3'b000};
+          base_read = 1'b1;
+          base_read_addr = {pte_ppn, vs_index(vpn[35:0], vs_level - 2'd1), 3'b000};
           next_vs_level = vs_level - 2'd1;
-          vsc_ins = 1'b1;
-          vsc_ins_level = vs_level - 2'd1;
-          vsc_ins_ppn = pte_ppn;
+          base_vsc_ins = 1'b1;
+          base_vsc_ins_level = vs_level - 2'd1;
+          base_vsc_ins_ppn = pte_ppn;
         end
       end else begin
         next_vs_perm = pte[7:1];
@@ -271,97 +299,98 @@ module abt_walker_step #(
         if (two_stage) begin
           final_walk = 1'b1;
         end else begin
-          done = 1'b1;
-          xlate[`ABT_XL_PPN_R] = vs_leaf_page;
-          xlate[`ABT_XL_SIZE_R] = pte_size;
-          xlate[`ABT_XL_VSPERM_R] = pte[7:1];
-          xlate[`ABT_XL_GPERM_R] = virt ? BARE_GPERM : NO_GPERM;
-          xlate[`ABT_XL_GPPN_R] = virt ? vs_leaf_page[`ABT_GPPN_W-1:0] : {`ABT_GPPN_W{1'b0}};
+          base_done = 1'b1;
+          base_xlate[`ABT_XL_PPN_R] = vs_leaf_page;
+          base_xlate[`ABT_XL_SIZE_R] = pte_size;
+          base_xlate[`ABT_XL_VSPERM_R] = pte[7:1];
+          base_xlate[`ABT_XL_GPERM_R] = virt ? BARE_GPERM : NO_GPERM;
+          base_xlate[`ABT_XL_GPPN_R] = virt ? vs_leaf_page[`ABT_GPPN_W-1:0] : {`ABT_GPPN_W{1'b0}};
         end
       end
     end else begin
       // G-stage PTE
       if (pte_fault) begin
-        done = 1'b1;
-        fault = `ABT_FAULT_GUEST;
-        implicit = ~g_final;
-        gpa = g_final ? {g_page, 12'd0} : {g_page, vs_index(vpn[35:0], vs_level), 3'b000};
-        xlate[`ABT_XL_VSPERM_R] = g_final ? vs_perm : {`ABT_VSPERM_W{1'b0}};
+        base_done = 1'b1;
+        base_fault = `ABT_FAULT_GUEST;
+        base_implicit = ~g_final;
+        base_gpa = g_final ? {g_page, 12'd0} : {g_page, vs_index(vpn[35:0], vs_level), 3'b000};
+        base_xlate[`ABT_XL_VSPERM_R] = g_final ? vs_perm : {`ABT_VSPERM_W{1'b0}};
       end else if (!pte_leaf) begin
-        read = 1'b1;
-        read_addr = {pte_ppn, g_next_index, 3'b000};
-        next_g_level = g_level - 2'd1;
+        base_read = 1'b1;
+        base_read_addr = {pte_ppn, g_next_index, 3'b000};
+        base_next_g_level = g_level - 2'd1;
       end else begin
         gc_ins = 1'b1;
         if (g_final) begin
-          done = 1'b1;
-          xlate[`ABT_XL_PPN_R] = g_leaf_page;
-          xlate[`ABT_XL_SIZE_R] = min_size(vs_size, pte_size);
-          xlate[`ABT_XL_VSPERM_R] = vs_perm;
-          xlate[`ABT_XL_GPERM_R] = pte_gperm;
-          xlate[`ABT_XL_GPPN_R] = g_gpn;
-          split = smode && pte_size < vs_size;
+          base_done = 1'b1;
+          base_xlate[`ABT_XL_PPN_R] = g_leaf_page;
+          base_xlate[`ABT_XL_SIZE_R] = min_size(vs_size, pte_size);
+          base_xlate[`ABT_XL_VSPERM_R] = vs_perm;
+          base_xlate[`ABT_XL_GPERM_R] = pte_gperm;
+          base_xlate[`ABT_XL_GPPN_R] = g_gpn;
+          base_split = smode && pte_size < vs_size;
         end else begin
-          read = 1'b1;
-          read_addr = {g_leaf_page, vs_index(vpn[35:0], vs_level), 3'b000};
-          next_gstage = 1'b0;
-          vsc_ins = vs_level != ROOT_LEVEL;
-          vsc_ins_level = vs_level;
-          vsc_ins_ppn = g_leaf_page;
+          base_read = 1'b1;
+          base_read_addr = {g_leaf_page, vs_index(vpn[35:0], vs_level), 3'b000};
+          base_next_gstage = 1'b0;
+          base_vsc_ins = vs_level != ROOT_LEVEL;
+          base_vsc_ins_level = vs_level;
+          base_vsc_ins_ppn = g_leaf_page;
         end
       end
     end
 
-    // VS-stage table through the G stage (implicit access)
     if (table_walk) begin
       next_vs_level = table_level;
-      if (gpa_too_wide || (gc_hit && !(gc_perm[GPERM_R] && gc_perm[GPERM_A] && gc_perm[GPERM_U]))) begin
-        done = 1'b1;
-        fault = `ABT_FAULT_GUEST;
-        implicit = 1'b1;
-        gpa = {gc_key, vs_index(vpn[35:0], table_level), 3'b000};
-      end else if (gc_hit) begin
-        read = 1'b1;
-        read_addr = {gc_ppn, vs_index(vpn[35:0], table_level), 3'b000};
-        next_gstage = 1'b0;
-        vsc_ins = table_level != ROOT_LEVEL;
-        vsc_ins_level = table_level;
-        vsc_ins_ppn = gc_ppn;
-      end else begin
-        read = 1'b1;
-        read_addr = g_root_addr;
-        next_gstage = 1'b1;
-        next_g_level = ROOT_LEVEL;
-        next_g_gpn = gc_gpn;
-        next_g_final = 1'b0;
-      end
     end
+  end
 
-    // final GPA through the G stage
-    if (final_walk) begin
-      if (gpa_too_wide || (gc_hit && !gc_perm[GPERM_U])) begin
-        // The L1 checks the VS leaf before it reports a guest fault on the
-        // final address, so the leaf's permissions travel with the fault.
-        done = 1'b1;
-        fault = `ABT_FAULT_GUEST;
-        gpa = {gc_key, 12'd0};
-        xlate[`ABT_XL_VSPERM_R] = next_vs_perm;
-      end else if (gc_hit) begin
-        done = 1'b1;
-        xlate[`ABT_XL_PPN_R] = gc_ppn;
-        xlate[`ABT_XL_SIZE_R] = min_size(next_vs_size, gc_size);
-        xlate[`ABT_XL_VSPERM_R] = next_vs_perm;
-        xlate[`ABT_XL_GPERM_R] = gc_perm;
-        xlate[`ABT_XL_GPPN_R] = gc_gpn;
-        split = smode && gc_size < next_vs_size;
-      end else begin
-        read = 1'b1;
-        read_addr = g_root_addr;
-        next_gstage = 1'b1;
-        next_g_level = ROOT_LEVEL;
-        next_g_gpn = gc_gpn;
-        next_g_final = 1'b1;
-      end
+  // G-cache answer. It arrives late in the cycle, so every outcome of a table
+  // walk (VS-stage table address through the G stage, an implicit access) or
+  // a final walk (final GPA through the G stage) is built from the step
+  // registers, and the answer only selects one of them in the last gates.
+  assign walk_in_range = ~gpa_too_wide;
+  assign table_perm_ok = gc_perm[GPERM_R] & gc_perm[GPERM_A] & gc_perm[GPERM_U];
+  assign table_hit = table_walk & walk_in_range & gc_hit & table_perm_ok;
+  assign table_fault = table_walk & (gpa_too_wide | (gc_hit & ~table_perm_ok));
+  assign final_hit = final_walk & walk_in_range & gc_hit & gc_perm[GPERM_U];
+  assign final_fault = final_walk & (gpa_too_wide | (gc_hit & ~gc_perm[GPERM_U]));
+  assign g_miss = (table_walk | final_walk) & walk_in_range & ~gc_hit;
+  assign gc_smaller = gc_size < next_vs_size;
+
+  assign table_offset = {vs_index(vpn[35:0], table_level), 3'b000};
+  assign table_gpa = {gc_key, table_offset};
+  assign final_gpa = {gc_key, 12'd0};
+
+  assign read = base_read | table_hit | g_miss;
+  assign read_addr = base_read_addr | ({`ABT_PA_W{table_hit}} & {gc_ppn, table_offset}) |
+      ({`ABT_PA_W{g_miss}} & g_root_addr);
+  assign next_gstage = (base_next_gstage & ~table_hit) | g_miss;
+  assign next_g_level = g_miss ? ROOT_LEVEL : base_next_g_level;
+  assign next_g_gpn = g_miss ? gc_gpn : g_gpn;
+  assign next_g_final = g_miss ? final_walk : g_final;
+  assign vsc_ins = base_vsc_ins | (table_hit & (table_level != ROOT_LEVEL));
+  assign vsc_ins_level = table_walk ? table_level : base_vsc_ins_level;
+  assign vsc_ins_ppn = table_walk ? gc_ppn : base_vsc_ins_ppn;
+  assign done = base_done | table_fault | final_hit | final_fault;
+  assign fault = base_fault | ((table_fault | final_fault) ? `ABT_FAULT_GUEST : `ABT_FAULT_NONE);
+  assign implicit = base_implicit | table_fault;
+  assign gpa = base_gpa | ({`ABT_GPA_W{table_fault}} & table_gpa) |
+      ({`ABT_GPA_W{final_fault}} & final_gpa);
+  assign split = base_split | (final_hit & smode & gc_smaller);
+
+  // The L1 checks the VS leaf before it reports a guest fault on the final
+  // address, so the leaf's permissions travel with the fault.
+  always @(*) begin
+    xlate = base_xlate;
+    if (final_hit) begin
+      xlate[`ABT_XL_PPN_R] = gc_ppn;
+      xlate[`ABT_XL_SIZE_R] = gc_smaller ? gc_size : next_vs_size;
+      xlate[`ABT_XL_VSPERM_R] = next_vs_perm;
+      xlate[`ABT_XL_GPERM_R] = gc_perm;
+      xlate[`ABT_XL_GPPN_R] = gc_gpn;
+    end else if (final_fault) begin
+      xlate[`ABT_XL_VSPERM_R] = next_vs_perm;
     end
   end
 
