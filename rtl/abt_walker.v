@@ -5,7 +5,9 @@
 // pending start or restart, or a new walk) and the step stage runs it against
 // the walk caches, then either queues the context's next PTE read (the context
 // index is the AXI ID) or hands a result to the output register, which issues
-// the walk-done report together with the slice fill.
+// the walk-done report together with the slice fill. The step's outcome
+// reaches the context, and the output register's result fields, through a
+// write-back register in the next cycle.
 module abt_walker #(
     parameter GSTAGE_EN = 1
 ) (
@@ -102,6 +104,7 @@ module abt_walker #(
   localparam [2:0] CTX_MEM = 3'd3;
   localparam [2:0] CTX_DONE = 3'd4;
   localparam [2:0] CTX_OUT = 3'd5;
+  localparam [2:0] CTX_BACK = 3'd6;
 
   function automatic [`ABT_CTX_W-1:0] encode;
     input [NCTX-1:0] onehot;
@@ -118,6 +121,7 @@ module abt_walker #(
 
   // context control
   reg [2:0] ctx_state_reg[0:NCTX-1];
+  reg [2:0] ctx_state[0:NCTX-1];
   reg [NCTX-1:0] ctx_drop_reg;
 
   // context key and walk position
@@ -159,6 +163,7 @@ module abt_walker #(
   reg step_valid_reg;
   reg [`ABT_CTX_W-1:0] step_ctx_reg;
   reg step_start_reg;
+  reg step_drop_reg;
   reg [63:0] step_pte_reg;
   reg step_err_reg;
   reg [`ABT_LTAG_W-1:0] step_ltag_reg;
@@ -176,7 +181,23 @@ module abt_walker #(
   reg step_g_final_reg;
   reg [`ABT_VSPERM_W-1:0] step_vs_perm_reg;
   reg [`ABT_SIZE_W-1:0] step_vs_size_reg;
-  wire [`ABT_CTX_W-1:0] select_ctx;
+  wire select_take;
+  wire [NCTX-1:0] select_onehot;
+  reg select_gstage;
+  reg [1:0] select_vs_level;
+  reg [1:0] select_g_level;
+  reg [`ABT_GPPN_W-1:0] select_g_gpn;
+  reg select_g_final;
+  reg [`ABT_VSPERM_W-1:0] select_vs_perm;
+  reg [`ABT_SIZE_W-1:0] select_vs_size;
+  reg [`ABT_LTAG_W-1:0] select_ltag;
+  reg [`ABT_VPN_W-1:0] select_vpn;
+  reg select_virt;
+  reg [`ABT_VMID_W-1:0] select_vmid;
+  reg select_smode;
+  reg [`ABT_PPN_W-1:0] select_sppn;
+  reg select_gmode;
+  reg [`ABT_PPN_W-1:2] select_groot;
   wire step_kill;
   wire step_live;
   wire step_read;
@@ -205,6 +226,27 @@ module abt_walker #(
 
   // restart marks per context
   reg [NCTX-1:0] mark_vec;
+  reg [NCTX-1:0] drop_next;
+
+  // write-back register
+  reg back_valid_reg;
+  reg [`ABT_CTX_W-1:0] back_ctx_reg;
+  reg back_read_reg;
+  reg back_out_reg;
+  wire [2:0] back_state;
+  reg back_gstage_reg;
+  reg [1:0] back_vs_level_reg;
+  reg [1:0] back_g_level_reg;
+  reg [`ABT_GPPN_W-1:0] back_g_gpn_reg;
+  reg back_g_final_reg;
+  reg [`ABT_VSPERM_W-1:0] back_vs_perm_reg;
+  reg [`ABT_SIZE_W-1:0] back_vs_size_reg;
+  reg [`ABT_FAULT_W-1:0] back_fault_reg;
+  reg back_implicit_reg;
+  reg [`ABT_GPA_W-1:0] back_gpa_reg;
+  reg [`ABT_XL_W-1:0] back_xlate_reg;
+  reg back_split_reg;
+  wire [NCTX-1:0] back_select;
 
   // output register
   reg out_valid_reg;
@@ -216,6 +258,12 @@ module abt_walker #(
   reg out_implicit_reg;
   reg [`ABT_GPA_W-1:0] out_gpa_reg;
   reg [`ABT_XL_W-1:0] out_xlate_reg;
+  reg out_from_back_reg;
+  wire [`ABT_FAULT_W-1:0] out_fault;
+  wire out_split;
+  wire out_implicit;
+  wire [`ABT_GPA_W-1:0] out_gpa;
+  wire [`ABT_XL_W-1:0] out_xlate;
   reg out_split_reg;
   wire out_mark;
   wire out_fill_need;
@@ -225,6 +273,7 @@ module abt_walker #(
   wire [NCTX-1:0] done_ready;
   wire [NCTX-1:0] done_grant;
   wire [`ABT_CTX_W-1:0] done_ctx;
+  wire done_from_back;
   wire load_done;
   wire load_step;
 
@@ -242,8 +291,13 @@ module abt_walker #(
   reg [`ABT_PPN_W-1:0] gc_ins_ppn_reg;
   reg [`ABT_GPERM_W-1:0] gc_ins_perm_reg;
 
-  // read queue
+  // read queue and its stage
+  wire read_request;
+  reg read_stage_valid_reg;
+  reg [READ_W-1:0] read_stage_reg;
   wire read_push;
+  wire read_queue_valid;
+  wire [READ_W-1:0] read_queue_data;
   // Queue ready and occupancy are only watched by the assertions, and
   // hgatp.PPN[1:0] reads as zero in Sv48x4.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -267,10 +321,34 @@ module abt_walker #(
     end
   end
 
+  // A context leaves the step stage through CTX_BACK, for one cycle, and the
+  // write-back register tells where it went. The step outcome then loads two
+  // flops instead of every context's state.
+  assign back_state = back_read_reg ? CTX_MEM : (back_out_reg ? CTX_OUT : CTX_DONE);
+
+  always @(*) begin
+    for (i = 0; i < NCTX; i = i + 1) begin
+      ctx_state[i] = (ctx_state_reg[i] == CTX_BACK) ? back_state : ctx_state_reg[i];
+    end
+  end
+
+  // next drop flags
+  always @(*) begin
+    for (i = 0; i < NCTX; i = i + 1) begin
+      drop_next[i] = ctx_drop_reg[i];
+      if (ctx_state[i] == CTX_STEP) begin
+        drop_next[i] = 1'b0;
+      end else if (ctx_state[i] == CTX_MEM && mark_vec[i]) begin
+        drop_next[i] = 1'b1;
+      end
+    end
+  end
+
+  // CTX_BACK never stands for CTX_PEND, so the pending vector reads the flops.
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_state_vec
       assign pend_vec[g] = ctx_state_reg[g] == CTX_PEND;
-      assign done_vec[g] = ctx_state_reg[g] == CTX_DONE;
+      assign done_vec[g] = ctx_state[g] == CTX_DONE;
     end
   endgenerate
 
@@ -289,6 +367,7 @@ module abt_walker #(
   assign ws_select = {{(NCTX - 1) {1'b0}}, 1'b1} << ws_ctx;
   assign pr_select = {{(NCTX - 1) {1'b0}}, 1'b1} << pr_ctx;
   assign step_select = {{(NCTX - 1) {1'b0}}, 1'b1} << step_ctx_reg;
+  assign back_select = {{(NCTX - 1) {1'b0}}, 1'b1} << back_ctx_reg;
 
   abt_rr_arbiter #(
       .N(NCTX)
@@ -333,18 +412,68 @@ module abt_walker #(
   // and the walk-cache keys start from flops instead of a 16-way select
   // behind step_ctx_reg. A context is never written in the cycle it is
   // selected, except by the walk start itself, whose key comes from the
-  // ports.
-  assign select_ctx = take_pr ? pr_ctx : (take_pend ? pend_ctx : ws_ctx);
+  // ports. Nor is it selected in the cycle after its step, while its
+  // write-back is still pending, because it then waits on memory, on the
+  // output register or on a restart.
+  assign select_take   = take_pr | take_pend | take_ws;
+  assign select_onehot = take_pr ? pr_select : (take_pend ? pend_grant : ws_select);
+
+  // The chosen context is read through an AND-OR over the one-hot select,
+  // because the returned PTE's context arrives late in the cycle.
+  always @(*) begin
+    select_gstage = 1'b0;
+    select_vs_level = 2'd0;
+    select_g_level = 2'd0;
+    select_g_gpn = {`ABT_GPPN_W{1'b0}};
+    select_g_final = 1'b0;
+    select_vs_perm = {`ABT_VSPERM_W{1'b0}};
+    select_vs_size = {`ABT_SIZE_W{1'b0}};
+    select_ltag = {`ABT_LTAG_W{1'b0}};
+    select_vpn = {`ABT_VPN_W{1'b0}};
+    select_virt = 1'b0;
+    select_vmid = {`ABT_VMID_W{1'b0}};
+    select_smode = 1'b0;
+    select_sppn = {`ABT_PPN_W{1'b0}};
+    select_gmode = 1'b0;
+    select_groot = {(`ABT_PPN_W - 2) {1'b0}};
+    for (i = 0; i < NCTX; i = i + 1) begin
+      select_gstage = select_gstage | (select_onehot[i] & ctx_gstage_reg[i]);
+      select_vs_level = select_vs_level | ({2{select_onehot[i]}} & ctx_vs_level_reg[i]);
+      select_g_level = select_g_level | ({2{select_onehot[i]}} & ctx_g_level_reg[i]);
+      select_g_gpn = select_g_gpn | ({`ABT_GPPN_W{select_onehot[i]}} & ctx_g_gpn_reg[i]);
+      select_g_final = select_g_final | (select_onehot[i] & ctx_g_final_reg[i]);
+      select_vs_perm = select_vs_perm | ({`ABT_VSPERM_W{select_onehot[i]}} & ctx_vs_perm_reg[i]);
+      select_vs_size = select_vs_size | ({`ABT_SIZE_W{select_onehot[i]}} & ctx_vs_size_reg[i]);
+      select_ltag = select_ltag | ({`ABT_LTAG_W{select_onehot[i]}} & ctx_ltag_reg[i]);
+      select_vpn = select_vpn | ({`ABT_VPN_W{select_onehot[i]}} & ctx_vpn_reg[i]);
+      select_virt = select_virt | (select_onehot[i] & ctx_virt_reg[i]);
+      select_vmid = select_vmid | ({`ABT_VMID_W{select_onehot[i]}} & ctx_vmid_reg[i]);
+      select_smode = select_smode | (select_onehot[i] & ctx_smode_reg[i]);
+      select_sppn = select_sppn | ({`ABT_PPN_W{select_onehot[i]}} & ctx_sppn_reg[i]);
+      select_gmode = select_gmode | (select_onehot[i] & ctx_gmode_reg[i]);
+      select_groot = select_groot | ({(`ABT_PPN_W - 2) {select_onehot[i]}} & ctx_groot_reg[i]);
+    end
+  end
+
+  // The drop flag of the stepping context is kept beside it, so that the
+  // start decision and the G-cache key do not wait for a 16-way select.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_drop_reg <= 1'b0;
+    end else begin
+      step_drop_reg <= |(drop_next & (select_take ? select_onehot : step_select));
+    end
+  end
 
   always @(posedge clk) begin
-    if (take_pr || take_pend || take_ws) begin
-      step_gstage_reg   <= ctx_gstage_reg[select_ctx];
-      step_vs_level_reg <= ctx_vs_level_reg[select_ctx];
-      step_g_level_reg  <= ctx_g_level_reg[select_ctx];
-      step_g_gpn_reg    <= ctx_g_gpn_reg[select_ctx];
-      step_g_final_reg  <= ctx_g_final_reg[select_ctx];
-      step_vs_perm_reg  <= ctx_vs_perm_reg[select_ctx];
-      step_vs_size_reg  <= ctx_vs_size_reg[select_ctx];
+    if (select_take) begin
+      step_gstage_reg   <= select_gstage;
+      step_vs_level_reg <= select_vs_level;
+      step_g_level_reg  <= select_g_level;
+      step_g_gpn_reg    <= select_g_gpn;
+      step_g_final_reg  <= select_g_final;
+      step_vs_perm_reg  <= select_vs_perm;
+      step_vs_size_reg  <= select_vs_size;
     end
     if (take_ws) begin
       step_ltag_reg  <= ws_ltag;
@@ -356,14 +485,14 @@ module abt_walker #(
       step_gmode_reg <= mr_key[`ABT_KEY_GMODE];
       step_groot_reg <= key_groot[`ABT_PPN_W-1:2];
     end else if (take_pr || take_pend) begin
-      step_ltag_reg  <= ctx_ltag_reg[select_ctx];
-      step_vpn_reg   <= ctx_vpn_reg[select_ctx];
-      step_virt_reg  <= ctx_virt_reg[select_ctx];
-      step_vmid_reg  <= ctx_vmid_reg[select_ctx];
-      step_smode_reg <= ctx_smode_reg[select_ctx];
-      step_sppn_reg  <= ctx_sppn_reg[select_ctx];
-      step_gmode_reg <= ctx_gmode_reg[select_ctx];
-      step_groot_reg <= ctx_groot_reg[select_ctx];
+      step_ltag_reg  <= select_ltag;
+      step_vpn_reg   <= select_vpn;
+      step_virt_reg  <= select_virt;
+      step_vmid_reg  <= select_vmid;
+      step_smode_reg <= select_smode;
+      step_sppn_reg  <= select_sppn;
+      step_gmode_reg <= select_gmode;
+      step_groot_reg <= select_groot;
     end
   end
 
@@ -375,7 +504,7 @@ module abt_walker #(
   abt_walker_step #(
       .GSTAGE_EN(GSTAGE_EN)
   ) u_step (
-      .op_start(step_start_reg | ctx_drop_reg[step_ctx_reg]),
+      .op_start(step_start_reg | step_drop_reg),
       .pte(step_pte_reg),
       .pte_err(step_err_reg),
       .vpn(step_vpn_reg),
@@ -425,11 +554,27 @@ module abt_walker #(
   );
 
   assign vsc_lk_ltag = step_ltag_reg;
-  assign vsc_lk_vpn  = step_vpn_reg[35:0];
-  assign gc_lk_vmid  = step_vmid_reg;
+  assign vsc_lk_vpn = step_vpn_reg[35:0];
+  assign gc_lk_vmid = step_vmid_reg;
 
-  // PTE read queue, one entry per context at most
-  assign read_push   = step_live & step_read;
+  // PTE read queue, one entry per context at most. A read enters through a
+  // stage register, so that the late step outcome loads one flop instead of
+  // the queue's pointers and count. The stage goes to the port directly while
+  // the queue is empty, so a read still leaves in the cycle after its step.
+  assign read_request = step_live & step_read;
+  assign read_push = read_stage_valid_reg & (read_queue_valid | ~rd_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_stage_valid_reg <= 1'b0;
+    end else begin
+      read_stage_valid_reg <= read_request;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_stage_reg <= {step_ctx_reg, step_read_addr};
+  end
 
   abt_fifo #(
       .WIDTH(READ_W),
@@ -440,22 +585,56 @@ module abt_walker #(
       .rst_n(rst_n),
       .s_valid(read_push),
       .s_ready(read_push_ready),
-      .s_data({step_ctx_reg, step_read_addr}),
-      .m_valid(rd_valid),
+      .s_data(read_stage_reg),
+      .m_valid(read_queue_valid),
       .m_ready(rd_ready),
-      .m_data({rd_ctx, rd_addr}),
+      .m_data(read_queue_data),
       .count(read_count)
   );
+
+  assign rd_valid = read_queue_valid | (rst_n & read_stage_valid_reg);
+  assign {rd_ctx, rd_addr} = read_queue_valid ? read_queue_data : read_stage_reg;
+
+  // Write-back register. A step's next position and result reach the
+  // context one cycle later, so that the late G-cache answer loads this
+  // register instead of all sixteen contexts. A context read in that cycle
+  // is taken from here.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_valid_reg <= 1'b0;
+    end else begin
+      back_valid_reg <= step_live;
+    end
+  end
+
+  always @(posedge clk) begin
+    back_ctx_reg <= step_ctx_reg;
+    back_read_reg <= step_read;
+    back_out_reg <= load_step;
+    back_gstage_reg <= GSTAGE_ON & step_next_gstage;
+    back_vs_level_reg <= step_next_vs_level;
+    back_g_level_reg <= step_next_g_level;
+    back_g_gpn_reg <= step_next_g_gpn;
+    back_g_final_reg <= step_next_g_final;
+    back_vs_perm_reg <= step_next_vs_perm;
+    back_vs_size_reg <= step_next_vs_size;
+    back_fault_reg <= step_fault;
+    back_implicit_reg <= step_implicit;
+    back_gpa_reg <= step_gpa;
+    back_xlate_reg <= step_xlate;
+    back_split_reg <= step_split;
+  end
 
   // Output register. Held results go first, then a result straight from the
   // step stage. The report leaves only in a cycle where its fill can go too.
   // The output tag is also kept one-hot, so that the mark and active masks
   // reach out_fire through an AND-OR tree rather than a 32-way select.
   assign out_mark = rs_valid & |(rs_mask & out_ltag_select_reg);
-  assign out_fill_need = out_fault_reg == `ABT_FAULT_NONE && |(ltag_active & out_ltag_select_reg);
+  assign out_fill_need = out_fault == `ABT_FAULT_NONE && |(ltag_active & out_ltag_select_reg);
   assign out_fire = rst_n & out_valid_reg & ~out_mark & (~out_fill_need | fill_ready[out_vpn_reg[`ABT_SLICE_W-1:0]]);
   assign out_free = ~out_valid_reg | out_fire | out_mark;
   assign done_ready = done_vec & ~mark_vec;
+  assign done_from_back = back_valid_reg & (done_ctx == back_ctx_reg);
   assign load_done = out_free & (|done_ready);
   assign load_step = out_free & ~(|done_ready) & step_live & step_done;
 
@@ -485,11 +664,6 @@ module abt_walker #(
       out_ltag_reg <= ctx_ltag_reg[done_ctx];
       out_ltag_select_reg <= {{(`ABT_NLTAG - 1) {1'b0}}, 1'b1} << ctx_ltag_reg[done_ctx];
       out_vpn_reg <= ctx_vpn_reg[done_ctx];
-      out_fault_reg <= ctx_fault_reg[done_ctx];
-      out_implicit_reg <= ctx_implicit_reg[done_ctx];
-      out_gpa_reg <= ctx_gpa_reg[done_ctx];
-      out_xlate_reg <= ctx_xlate_reg[done_ctx];
-      out_split_reg <= ctx_split_reg[done_ctx];
     end else if (out_free) begin
       // Loaded whenever the register is free rather than on load_step,
       // which keeps the G-cache result off these enables. The fields are
@@ -498,20 +672,46 @@ module abt_walker #(
       out_ltag_reg <= step_ltag_reg;
       out_ltag_select_reg <= {{(`ABT_NLTAG - 1) {1'b0}}, 1'b1} << step_ltag_reg;
       out_vpn_reg <= step_vpn_reg;
-      out_fault_reg <= step_fault;
-      out_implicit_reg <= step_implicit;
-      out_gpa_reg <= step_gpa;
-      out_xlate_reg <= step_xlate;
-      out_split_reg <= step_split;
     end
   end
 
+  // The result of a step is not loaded from the step stage. In the next
+  // cycle it is read from the write-back register, and it is copied from
+  // there if the output register still holds it after that cycle. The late
+  // G-cache answer then reaches only the write-back register, and the
+  // select sits beside the input paths of out_fire, not behind them.
+  always @(posedge clk) begin
+    out_from_back_reg <= out_free & ~load_done;
+  end
+
+  always @(posedge clk) begin
+    if (load_done) begin
+      out_fault_reg <= done_from_back ? back_fault_reg : ctx_fault_reg[done_ctx];
+      out_implicit_reg <= done_from_back ? back_implicit_reg : ctx_implicit_reg[done_ctx];
+      out_gpa_reg <= done_from_back ? back_gpa_reg : ctx_gpa_reg[done_ctx];
+      out_xlate_reg <= done_from_back ? back_xlate_reg : ctx_xlate_reg[done_ctx];
+      out_split_reg <= done_from_back ? back_split_reg : ctx_split_reg[done_ctx];
+    end else if (out_from_back_reg) begin
+      out_fault_reg <= back_fault_reg;
+      out_implicit_reg <= back_implicit_reg;
+      out_gpa_reg <= back_gpa_reg;
+      out_xlate_reg <= back_xlate_reg;
+      out_split_reg <= back_split_reg;
+    end
+  end
+
+  assign out_fault = out_from_back_reg ? back_fault_reg : out_fault_reg;
+  assign out_split = out_from_back_reg ? back_split_reg : out_split_reg;
+  assign out_implicit = out_from_back_reg ? back_implicit_reg : out_implicit_reg;
+  assign out_gpa = out_from_back_reg ? back_gpa_reg : out_gpa_reg;
+  assign out_xlate = out_from_back_reg ? back_xlate_reg : out_xlate_reg;
+
   assign wd_valid = out_fire;
   assign wd_ctx = out_ctx_reg;
-  assign wd_fault = out_fault_reg;
-  assign wd_implicit = out_implicit_reg;
-  assign wd_gpa = out_gpa_reg;
-  assign wd_xlate = out_xlate_reg;
+  assign wd_fault = out_fault;
+  assign wd_implicit = out_implicit;
+  assign wd_gpa = out_gpa;
+  assign wd_xlate = out_xlate;
   assign wd_fill = out_fire & out_fill_need;
 
   generate
@@ -524,8 +724,8 @@ module abt_walker #(
   assign fill_ctx = out_ctx_reg;
   assign fill_ltag = out_ltag_reg;
   assign fill_vpn = out_vpn_reg;
-  assign fill_xlate = out_xlate_reg;
-  assign split_valid = out_fire & out_split_reg;
+  assign fill_xlate = out_xlate;
+  assign split_valid = out_fire & out_split;
   assign split_ltag = out_ltag_reg;
 
   // Walk-cache insertions leave one cycle after the step. They are dropped
@@ -581,8 +781,10 @@ module abt_walker #(
       end
       ctx_drop_reg <= {NCTX{1'b0}};
     end else begin
+      ctx_drop_reg <= drop_next;
       for (i = 0; i < NCTX; i = i + 1) begin
-        case (ctx_state_reg[i])
+        ctx_state_reg[i] <= ctx_state[i];
+        case (ctx_state[i])
           CTX_IDLE: begin
             if (ws_fire && ws_select[i]) begin
               ctx_state_reg[i] <= take_ws ? CTX_STEP : CTX_PEND;
@@ -594,21 +796,13 @@ module abt_walker #(
             end
           end
           CTX_STEP: begin
-            ctx_drop_reg[i] <= 1'b0;
             if (mark_vec[i]) begin
               ctx_state_reg[i] <= CTX_PEND;
-            end else if (step_read) begin
-              ctx_state_reg[i] <= CTX_MEM;
-            end else if (load_step) begin
-              ctx_state_reg[i] <= CTX_OUT;
             end else begin
-              ctx_state_reg[i] <= CTX_DONE;
+              ctx_state_reg[i] <= CTX_BACK;
             end
           end
           CTX_MEM: begin
-            if (mark_vec[i]) begin
-              ctx_drop_reg[i] <= 1'b1;
-            end
             if (take_pr && pr_select[i]) begin
               ctx_state_reg[i] <= CTX_STEP;
             end
@@ -648,19 +842,19 @@ module abt_walker #(
         ctx_gmode_reg[i] <= mr_key[`ABT_KEY_GMODE];
         ctx_groot_reg[i] <= key_groot[`ABT_PPN_W-1:2];
       end
-      if (step_live && step_select[i]) begin
-        ctx_gstage_reg[i]   <= GSTAGE_ON & step_next_gstage;
-        ctx_vs_level_reg[i] <= step_next_vs_level;
-        ctx_g_level_reg[i]  <= step_next_g_level;
-        ctx_g_gpn_reg[i]    <= step_next_g_gpn;
-        ctx_g_final_reg[i]  <= step_next_g_final;
-        ctx_vs_perm_reg[i]  <= step_next_vs_perm;
-        ctx_vs_size_reg[i]  <= step_next_vs_size;
-        ctx_fault_reg[i]    <= step_fault;
-        ctx_implicit_reg[i] <= step_implicit;
-        ctx_gpa_reg[i]      <= step_gpa;
-        ctx_xlate_reg[i]    <= step_xlate;
-        ctx_split_reg[i]    <= step_split;
+      if (back_valid_reg && back_select[i]) begin
+        ctx_gstage_reg[i]   <= back_gstage_reg;
+        ctx_vs_level_reg[i] <= back_vs_level_reg;
+        ctx_g_level_reg[i]  <= back_g_level_reg;
+        ctx_g_gpn_reg[i]    <= back_g_gpn_reg;
+        ctx_g_final_reg[i]  <= back_g_final_reg;
+        ctx_vs_perm_reg[i]  <= back_vs_perm_reg;
+        ctx_vs_size_reg[i]  <= back_vs_size_reg;
+        ctx_fault_reg[i]    <= back_fault_reg;
+        ctx_implicit_reg[i] <= back_implicit_reg;
+        ctx_gpa_reg[i]      <= back_gpa_reg;
+        ctx_xlate_reg[i]    <= back_xlate_reg;
+        ctx_split_reg[i]    <= back_split_reg;
       end
     end
   end

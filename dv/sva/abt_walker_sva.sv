@@ -40,7 +40,11 @@ module abt_walker_sva #(
     input logic read_push,
     input logic read_push_ready,
     input logic [`ABT_NCTX-1:0] pend_vec,
-    input logic [`ABT_NCTX-1:0] ctx_drop_reg
+    input logic [`ABT_NCTX-1:0] ctx_drop_reg,
+    input logic select_take,
+    input logic [`ABT_NCTX-1:0] select_onehot,
+    input logic back_valid_reg,
+    input logic [`ABT_NCTX-1:0] back_select
 );
 
   localparam int NCTX = `ABT_NCTX;
@@ -130,6 +134,11 @@ module abt_walker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       step_valid_reg && !step_kill |-> step_read != step_done);
 
+  // the select stage never reads a context whose write-back is pending
+  a_select_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_take && back_valid_reg |-> (select_onehot & back_select) == '0);
+
   // a drop flag stands only on a context with a read in flight
   a_drop_reading :
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_drop_reg & ~walking) == '0);
@@ -189,5 +198,9 @@ bind abt_walker abt_walker_sva #(
     .read_push(read_push),
     .read_push_ready(read_push_ready),
     .pend_vec(pend_vec),
-    .ctx_drop_reg(ctx_drop_reg)
+    .ctx_drop_reg(ctx_drop_reg),
+    .select_take(select_take),
+    .select_onehot(select_onehot),
+    .back_valid_reg(back_valid_reg),
+    .back_select(back_select)
 );
