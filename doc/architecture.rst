@@ -305,6 +305,10 @@ that takes one action per cycle:
 3. Output: the walk-done report to the miss table and the fill to the owning
    slice in the same cycle, once that slice can take the fill.
 
+The step's next position and result reach the context one cycle later,
+through a write-back register, and the output register takes a step's
+result from that register too.
+
 The VS-stage cache is looked up at walk start and gives the deepest cached
 level. The G-stage cache is looked up once per step for the GPA that the step
 needs translated, the table address of a VS-stage PTE or the final GPA. On a

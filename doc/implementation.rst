@@ -1027,10 +1027,12 @@ The walker, the command unit and the VS cache had no failing path after
 global routing. Their detailed routing needs more memory than the machine
 had free while other layouts routed beside it (284 mm of global route for
 the walker, 319 mm for the VS cache and 145 mm for the command unit, whose
-die is sized by its 2,647 pins). The G cache was laid out with the current
-constraints too. It stood at -33.9 ps after global routing, from its
-lookup page number to ``lk_perm[1]``, and its detailed routing was stopped
-to leave the machine to a CI run.
+die is sized by its 2,647 pins). The walker's figures come from its RTL
+before the changes in Walker timing below, and the walker has not been laid
+out since. The G cache was laid out with the current constraints too. It
+stood at -33.9 ps after global routing, from its lookup page number to
+``lk_perm[1]``, and its detailed routing was stopped to leave the machine to
+a CI run.
 
 The slice and the miss table were not laid out with the current
 constraints. Each needs 11 to 15 GB in detailed routing (the router's
@@ -1104,15 +1106,17 @@ the netlist that the target had just synthesized.
 
 The worst slacks of the units on this tree are below. No path of these
 units fails before placement, and the walk response loop (Paths that cross
-several units in one cycle) has 728 ps to share. The walker, the walk
-caches, the tag map, the PTE port, the command unit, the link and the
-scrubber were not timed again on this tree, because the merge changed
-neither their RTL nor their constraints. The hold column was taken while
-a unit output still had to hold only until 10 ps before the clock, and it
-has not been taken again with the current output minimum delays, except for
-the miss table. Its row was taken again after its context release became
-round-robin, and its hold figure (at the ``wr_id`` output, with the ideal
-clock) is one that the flow repairs after clock tree synthesis.
+several units in one cycle) has 728 ps to share. The walk caches, the tag
+map, the PTE port, the command unit, the link and the scrubber were not
+timed again on this tree, because the merge changed neither their RTL nor
+their constraints. The walker's row was taken after the changes in Walker
+timing below. The hold column was taken while a unit output still had to
+hold only until 10 ps before the clock, and it has not been taken again
+with the current output minimum delays, except for the miss table and the
+walker. The miss table's row was taken again after its context release
+became round-robin. Its hold figure (at the ``wr_id`` output) and the
+walker's (at ``fill_vpn``) are taken with the ideal clock, and the flow
+repairs both after clock tree synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1126,6 +1130,10 @@ clock) is one that the flow repairs after clock tree synthesis.
      - +60.1
      - ``s_req_ready`` (block budgets)
      - +16.7
+   * - ``make sta-abt_walker``
+     - +45.6
+     - ``mr_ltag``, which is ``ws_ltag`` passed through (walker flops +239.3)
+     - -6.4
    * - ``make sta-abt_miss_table`` (reduced)
      - +63.2
      - ``wr_pending``
@@ -1195,3 +1203,71 @@ held most of the memory. The detailed router's memory grows with the wire it
 has routed (roughly 30 MB a millimetre of global route), so the slice
 (365 mm) and the reduced miss table (486 mm) each need 11 to 15 GB, and
 they can only be routed one at a time on a quiet machine.
+
+Walker timing
+~~~~~~~~~~~~~
+
+The G cache's answer (``gc_lk_perm``, ``gc_lk_size``) reaches the walker at
+1,858 ps with its wire. In the walker's layout above, every one of the ten
+worst endpoints after global routing started there, except the G-cache key
+output ``gc_lk_gpn``, which waited for the drop flag behind a 16-way select
+on ``step_ctx_reg``. The answer fanned out to the held results of all
+sixteen contexts, the read queue's count, the VS-cache insert and the
+output register, and placement buffered each of these fan-outs. The walker
+now keeps the answer to a few flops:
+
+* The step builds every outcome of a G-cache lookup from its registers, and
+  the answer only picks one of them.
+* A write-back register takes the step's next position and result, and
+  writes them into the context in the next cycle. In that cycle the output
+  register reads its result fields from it, and a waiting result that the
+  output register picks then is read from it too. The context waits that
+  cycle in ``CTX_BACK``, which stands for the state that the write-back
+  register records.
+* A PTE read enters the read queue through a stage register, which goes
+  straight to ``rd_*`` while the queue is empty.
+* The drop flag of the stepping context is kept in a flop beside it.
+* The select stage reads the chosen context through an AND-OR over a
+  one-hot select.
+
+The ports see the same values in the same cycles as before, and a walk
+takes as many cycles. Before placement, each group of endpoints has the
+worst slack below (``make sta-abt_walker`` on the tree before the change
+and on this tree).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Endpoints
+     - Before (ps)
+     - Now (ps)
+   * - read queue count
+     - +75.4
+     - +710.8, stage register +272.0
+   * - context states
+     - +104.7
+     - +497.3
+   * - held results of the contexts (``ctx_xlate_reg``, ``ctx_gpa_reg``)
+     - +126.6, +151.4
+     - +2,004.5, write-back register +260.8
+   * - output register result (``fill_xlate``, ``wd_gpa``)
+     - +132.9, +140.0
+     - +982.9
+   * - VS-cache insert
+     - +133.6
+     - +239.3
+   * - step registers
+     - +282.6
+     - +348.6
+   * - ``gc_lk_gpn`` output
+     - +234.4
+     - +350.0
+   * - all walker flops
+     - +75.4
+     - +239.3
+
+The unit's worst endpoint is still ``mr_ltag`` at +45.6 ps, a feed-through
+of ``ws_ltag`` between the 453 ps input and 520 ps output budgets, which no
+walker logic touches. The walker now has 7,684 flops (7,409 before) and
+40,358 cells (41,712 before).

@@ -95,7 +95,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | 2,308 s (38 minutes), 6,065 s CPU, every step passing, on commit 057186d pinned to six CPUs of an 8-CPU machine that was also running a unit layout and other builds: install 17 s, `lint-elab` 87 s (154 s CPU), `test-cov` 1,419 s (3,666 s CPU, 93 of 93 tests), `coverage-ci` 2 s, `qemu-ci` 14 s, `formal-mutants` 769 s (2,227 s CPU, `xlink.both` 768 s, 2,849 of 3,033 mutant compiles served by the cache). Later commits change only documents | `bash .ci/run` |
 | Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not run on this tree. On commit c6615df it took 4,922 s (82 minutes) and 9,654 s of CPU. This tree's six-CPU run took 6,065 s of CPU, so on two CPUs it needs at least 51 minutes | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`).
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here) and in the walker's write-back register and read stage (Aberlour-TLB implementation document, Walker timing), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`). The changed walker, synthesized alone and timed the same way, keeps +239.3 ps at its flops (+75.4 ps before the change, at its read queue count) and +45.6 ps at the `mr_ltag` output, which passes `ws_ltag` straight through (`make sta-abt_walker`).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
