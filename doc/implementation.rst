@@ -586,7 +586,7 @@ at the start of a command. Times are in picoseconds after the clock.
    * - tag map active mask, walker fill valid, slice fill queue
      - tag map to 540, wire 218, walker to 1,380, wire 420, slice 650
    * - walker step register, G-cache search, walker step
-     - walker to 820, wire 8, G cache to 1,850, wire 8, walker 592
+     - walker to 820, wire 8, G cache to 1,880, wire 8, walker 562
    * - walk start, walker, tag map read, walker
      - miss table to 400, wire 53, walker to 520, wire 218, tag map to
        1,400, wire 218, walker 832
@@ -1289,3 +1289,8 @@ The unit's worst endpoint is still ``mr_ltag`` at +45.6 ps, a feed-through
 of ``ws_ltag`` between the 453 ps input and 520 ps output budgets, which no
 walker logic touches. The walker now has 7,684 flops (7,409 before) and
 40,358 cells (41,712 before).
+
+Because the answer now reaches only a few flops, the G cache's hit and
+permissions split moved from 1,850 ps to 1,880 ps (Budgets), which gives the
+G cache's search 30 ps more. The figures above were taken with the answer
+due at 1,850 ps, so the paths from the answer have 30 ps less now.

@@ -238,9 +238,11 @@ split_cycle abt_walker {wd_valid wd_fill} abt_miss_table {wd_valid wd_fill} 1500
 # Walk cache lookups are answered in the step cycle. The key comes from the
 # walker's step registers (the G-stage page number through the step logic),
 # the cache searches its 64 entries, and the walker's step logic uses the
-# result. Both caches abut the walker.
+# result. Both caches abut the walker. The walker builds every G-cache
+# outcome from its step registers and lets the answer only select one, so
+# the G cache's hit and permissions are due at 1,880 ps rather than 1,850.
 split_cycle abt_walker {gc_lk_vmid* gc_lk_gpn*} abt_walk_cache_g {lk_vmid* lk_gpn*} 820 10
-split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1850 10
+split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1880 10
 split_cycle abt_walk_cache_g {lk_size* lk_ppn*} abt_walker {gc_lk_size* gc_lk_ppn*} 1950 10
 split_cycle abt_walker {vsc_lk_ltag* vsc_lk_vpn*} abt_walk_cache_vs {lk_ltag* lk_vpn*} 300 10
 split_cycle abt_walk_cache_vs {lk_hit lk_level*} abt_walker {vsc_lk_hit vsc_lk_level*} 1500 10
