@@ -342,6 +342,30 @@ Corner cases of the requirements
        be held there with ready low (Core requests in the interface
        specification), and the test prints for each command the offsets that
        hit, missed or were held.
+   * - ``hit_at_engine_start_remote``
+     - As ``hit_at_engine_start``, for five commands that the remote
+       cluster sends over the link without gaps between flits: a host page
+       by VA and ASID, a host ASID, a guest VMID at the VS stage, a guest
+       page by VA, ASID and VMID, and the guest-physical page under it by
+       GPA and VMID. The start is the cycle before ``s_xlink_ready`` returns
+       high after the address flit. A hit must answer no later than the L1
+       broadcast of the command, which must come between the start and the
+       link acknowledge, and lookups accepted after the acknowledge must
+       miss.
+   * - ``hit_at_engine_start_stage``
+     - As ``hit_at_engine_start``, for a guest page on core 2 and two fences
+       from core 0: an HFENCE.VVMA by guest VA and ASID, whose VMID comes
+       from core 0's hgatp, after the VS-stage leaf moves to another guest
+       page, and an HFENCE.GVMA by GPA and VMID after the G-stage leaf of
+       that guest page moves.
+   * - ``hit_at_engine_start_global``
+     - As ``hit_at_engine_start``, for global commands from the queue and a
+       flush-all fence from core 0 (fence kind 3). The host commands are VA
+       ranges with ASID of four pages (the page third), eight pages (the
+       page last, the longest range that is probed) and sixteen pages (a
+       range that retires), an ASID, and flush-all. The guest commands are a
+       VMID at the VS stage after the VS-stage leaf moves and a VMID at the
+       G stage after the G-stage leaf moves.
    * - ``pte_checks``
      - Each check of the PTE check table alone, in each stage, with the
        expected fault kind. This includes misaligned leaves at levels 1 to 3
@@ -539,13 +563,29 @@ These cover points must each be hit:
   ``c_probe_behind_fill_scrub``)
 - a hit of a lookup to a covered page accepted at each offset from three
   cycles before an engine start to three after it (``c_start_hit_before_3``
-  to ``c_start_hit_after_3``)
+  to ``c_start_hit_after_3``), and the same for the starts of HFENCE.VVMA
+  (``c_start_vs_hit_*``), of HFENCE.GVMA (``c_start_g_hit_*``), of remote
+  commands (``c_start_remote_hit_*``), of global commands by a range of
+  more than one page (``c_start_range_hit_*``) and by ASID or VMID
+  (``c_start_context_hit_*``), and of flush-alls from the queue or a fence
+  (``c_start_all_*``, with a miss in place of the hit at the start and in
+  the cycle after it)
 
 The last group is testbench cover points in ``dv/tb/abt_tb_cover.sv``. They
-see the ports only and count the hits of the lookup that
-``hit_at_engine_start`` marks, against fence handshakes, dequeues of the
-global queue and inbound address flits. The report counts them with the
-RTL's cover points.
+see the ports only and count the hits of the lookup that the four
+``hit_at_engine_start`` tests mark, against fence handshakes (every kind,
+then HFENCE.VVMA, HFENCE.GVMA and kind 3 alone), dequeues of the global
+queue and remote starts. The ports show a remote start only in the next
+cycle, when ``s_xlink_ready`` returns high after an address flit, so the
+remote points compare it with the hit of a cycle before. The ports show
+what a global command covers only in its L1 broadcast, so the range,
+context and flush-all points keep the offsets of the hits since the
+dequeue and count them at the broadcast, by its fields (``addr_en`` with a
+nonzero page count, no ``addr_en`` below stage ALL, and stage ALL). The
+block answers a lookup accepted at the start of a flush-all, or in the
+cycle after it, with a walk, which the legality rule allows, so
+``c_start_all_miss_at`` and ``c_start_all_miss_after_1`` count that miss.
+The report counts these points with the RTL's cover points.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -665,10 +705,26 @@ walk does not hand over its result. ``split_in_scope_cycle`` and
 stale piece survives.
 
 The seven ``c_start_hit_*`` cover points were counted in the coverage pass of
-the last whole CI run, which hit every point but the excluded one. The figures of ``hit_at_engine_start``
-show the swept lookup hitting at every offset up to the second after the
-start (the first, for the ASID fence), and held with ready low after that
-(see the exclusions below).
+the last whole CI run, which hit every point but the excluded one. The 21
+stage and remote points are newer than that run. They were counted on
+coverage builds of the three tests, each run on its own (``make
+tb-hit_at_engine_start_remote COVERAGE=1`` and the like), which hit all but
+the four excluded below. The figures of the three tests show the swept
+lookup hitting at every offset up to the second after the start for a
+command that probes (VA fence, global and remote commands by VA, HFENCE.VVMA
+by address) and up to the first for one that retires (ASID fence, remote
+commands by ASID, VMID or GPA, HFENCE.GVMA), and held with ready low after
+that (see the exclusions below).
+
+The 21 range, context and flush-all points were counted on a coverage
+build of ``hit_at_engine_start_global`` run on its own (``make
+tb-hit_at_engine_start_global COVERAGE=1``), which hit all but the five
+excluded below. Its figures show the swept lookup hitting up to the second
+cycle after the start of the four-page and eight-page ranges, up to the
+first after the sixteen-page range and the commands by ASID and VMID, and
+held after that. After the start of a flush-all, from the queue or a fence,
+it hits when accepted in one of the three cycles before, misses when
+accepted in the start cycle or the cycle after it, and is held after that.
 
 Lines, arms and cover points that cannot be reached are excluded in
 ``dv/coverage/exclusions.txt``, each with its reason:
@@ -692,6 +748,24 @@ Lines, arms and cover points that cannot be reached are excluded in
      - A lookup to a covered page presented in the third cycle after an
        engine start is held with ready low and misses after its accept, for
        every command kind of ``hit_at_engine_start``.
+   * - Cover points ``c_start_vs_hit_after_3`` and
+       ``c_start_remote_hit_after_3``
+     - As ``c_start_hit_after_3``, for the HFENCE.VVMA of
+       ``hit_at_engine_start_stage`` and every remote command of
+       ``hit_at_engine_start_remote``.
+   * - Cover points ``c_start_g_hit_after_2`` and ``c_start_g_hit_after_3``
+     - An HFENCE.GVMA always retires, and a lookup presented in the second
+       or third cycle after a retiring start is held with ready low and
+       misses after its accept, as after the ASID fence.
+   * - Cover point ``c_start_range_hit_after_3``
+     - As ``c_start_hit_after_3``, for the three ranges of
+       ``hit_at_engine_start_global``.
+   * - Cover points ``c_start_context_hit_after_2``,
+       ``c_start_context_hit_after_3``, ``c_start_all_hit_after_2`` and
+       ``c_start_all_hit_after_3``
+     - As ``c_start_g_hit_after_2`` and ``c_start_g_hit_after_3``, for the
+       global commands by ASID and VMID and for the flush-alls from the
+       queue and from a fence, which all retire.
 
 Formal properties
 -----------------
@@ -704,13 +778,17 @@ checker bound into the unit, so it also runs in every top-level test.
 side, and fails on any result other than PASS unless the README lists the
 job as a failing proof. The two-core no-stale tasks run by hand as
 ``make formal-nostale.walks2`` (and ``bmc2``, ``cover2``), the tag-life
-trace as ``make formal-nostale_tags.bmc``, and the other tasks with
-``sby -f formal/<job>/<job>.sby <task>``. CPU times are from one run on a
-shared, loaded machine, where the default tasks took 355 s of CPU and six
-minutes in all before the ``nostale`` job. The default ``nostale`` tasks
-and the ``nostale_tags`` rows were measured again on the present tree, each
-task with its own make target, on a machine with a load of about 20 on eight
-cores, and so were the ``ltag_map`` and ``shootdown`` rows. The other
+trace as ``make formal-nostale_tags.bmc``, the other link tasks as
+``make formal-xlink.progress`` (and ``safety``, ``full``, ``cover``), and
+the rest with ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from
+one run on a shared, loaded machine, where the default tasks took 355 s of
+CPU and six minutes in all before the ``nostale`` job. The default
+``nostale`` tasks and the ``nostale_tags`` rows were measured again on the
+present tree, each task with its own make target, on a machine with a load
+of about 20 on eight cores, and so were the ``ltag_map`` and ``shootdown``
+rows. The ``xlink`` rows are from the present tree as well, each task run
+alone with its own make target at a load of about 10, and ``full`` took
+3.9 GB of memory at its peak. The other
 ``nostale`` rows are from earlier trees and have not been run since the
 lookup pipeline gained its input register.
 
@@ -794,7 +872,7 @@ lookup pipeline gained its input register.
        within 32 cycles.
      - abc pdr, unbounded
      - PASS
-     - 294 s
+     - 376 s
      - ``make formal``
    * - ``xlink`` ``reset``
      - One link of each build with free inputs. Every ready and valid output
@@ -860,28 +938,29 @@ lookup pipeline gained its input register.
      - As ``both``, with side 0 reset only at the start
      - abc pdr, unbounded
      - PASS
-     - 124 s
-     - by hand
+     - 458 s
+     - ``make formal-xlink.progress``
    * - ``xlink`` ``safety``
      - As ``progress`` without the two bounds and their helpers
      - abc pdr, unbounded
      - PASS
-     - 306 s
-     - by hand
+     - 270 s
+     - ``make formal-xlink.safety``
    * - ``xlink`` ``full``
      - As ``progress``, with the real 1,024-cycle drain instead of the cut
      - abc pdr, unbounded
      - PASS
-     - 1,027 s
-     - by hand
+     - 1,566 s
+     - ``make formal-xlink.full``
    * - ``xlink`` ``cover``
      - Four commands outstanding each way, an acknowledge after a full pass
-       through the peer engine on each side, and a command acknowledged after
-       side 1 restarted (step 76)
+       through the peer engine on each side, a command acknowledged after
+       side 1 restarted (step 77), and a command held across a reset of its
+       sender and then applied
      - smtbmc yices, depth 80
      - PASS
-     - 58 s
-     - by hand
+     - 45 s
+     - ``make formal-xlink.cover``
    * - ``ltag_map`` ``bmc``
      - The ``prove`` properties at the full 32 tags and eight ports
      - smtbmc boolector, bounded, depth 10
@@ -1452,11 +1531,13 @@ A step stops at its own limit or at the end of the run's budget of
 the run still ends inside the 120 minutes that CI allows. A step that finds
 no time left fails without starting. Whatever is left of a stopped step's
 session is killed. Each limit is at least half again its step's expected
-time on two CPUs, and the limits need not add up to the budget. We expect a
-healthy run on two CPUs to take about 85 minutes: ``test-cov`` about 47, from
-the two-CPU run below less the build savings that follow, and
-``formal-mutants`` about 33, half of its CPU time in the 8-CPU run. That
-estimate has not been checked by a whole run yet.
+time on two CPUs, and the limits need not add up to the budget. The last
+whole two-CPU run (commit c6615df, below) took 82 minutes and 161
+CPU-minutes. The last whole run, on six CPUs of commit 057186d, took
+101 CPU-minutes (README, results), and the compile settings below take
+about 3 CPU-minutes off that. If a two-CPU run of this tree takes the same
+CPU time, it will take about 50 minutes. That estimate has not been checked
+by a whole run.
 
 Formal and the mutants share a step because the longest proof
 (``xlink.both``, 8 to 21 CPU-minutes) runs on one CPU, and the mutant builds
@@ -1604,22 +1685,26 @@ CPU and wrote 80.7 MB of C++ in 219 files, about what it wrote on commit
      - 612
      - ``tb-smoke`` runs 4 times slower
 
-Every compile loads the 128 MB precompiled header, which costs about 0.9 s
+Every compile loads the 128 MB precompiled header, which costs 0.5 to 0.9 s
 of CPU, and 149 of the 219 files hold testbench classes of a few kilobytes.
-At 24 groups Verilator joins the small class files into a few groups and
+At 24 groups Verilator joins the slow-path class files into four groups and
 leaves every split of the RTL in a file of its own, so a mutant still
 misses the cache only on the splits that hold its line (two files for M03,
-one for M14). At 16 groups it also joins RTL splits in twos and threes, and
-every mutant row would then recompile whole groups. ``tb-smoke`` gives the
-same coverage data, byte for byte, from the models built at 0 and 24
+one for M14). The fast-path class files stay one to a file. On commit
+412038e they are 52 of the default model's 129 compiles, and a small one
+takes 0.8 s of CPU, most of it in loading the header. Verilator joins
+groups in file order, and the class files come after the RTL splits, so no
+group count joins them without joining RTL splits too. At 16 groups it
+joins RTL splits in twos and threes, and every mutant row would then
+recompile whole groups. ``tb-smoke`` gives the same coverage data, byte for byte, from the models built at 0 and 24
 groups. Built through ``make`` at 24 groups with a cold ccache, the default
 coverage model took 774 s of CPU with Verilator. From that cache,
 ``make mutants-ci`` with ``MUTANT_FILTER`` set to the core port and PTE port
 rows built M14 in 64 s and M31 in 67 s of CPU, with 245 of their 250
-compiles served, and both were killed. ``-O0`` was not taken, because the tests' run time would grow far
-more than the compile time shrinks. The walker bench's own ``-O1`` for every
-C++ file cost 4% of its build (100 s against 96 s), within the noise of
-these runs, and it was left as it is.
+compiles served, and both were killed. The walker bench's own ``-O1`` for
+every C++ file cost 4% of its build (100 s against 96 s), within the noise
+of these runs, and it was left as it is. On commit edb1d28 both walker
+builds took 90 s of CPU with it and 94 s without it.
 
 The longest tests were run by hand on the default coverage model, with the
 arguments of their ``make tb-<name>`` targets, two at a time on the same two
@@ -1659,6 +1744,195 @@ Together these twelve took 1,303 s of CPU, and each passed.
 
 ``tb-random_remote_resets`` is the newest and the longest, so it now starts
 first, and does not run alone at the end of the step.
+
+Compile settings
+~~~~~~~~~~~~~~~~
+
+The default and nolink coverage models are compiled with their fast-path
+C++ at ``-O1`` and their slow-path C++ (Verilator's ``__Slow`` files, which
+run once) at gcc's default ``-O0``. The nog and min models are compiled at
+``-Og``, because their eight tests take about 30 s of CPU together, while
+each of their builds costs as much as the default model's.
+
+A mutant copy whose generated headers differ from those of the coverage
+build is also compiled at ``-Og`` (``VL_CACHE_FROM`` in ``dv/tb/top.mk``).
+Such a mutant changes the precompiled header that every model file
+includes, so ccache serves none of the model's compiles and the row pays
+for a whole build. M22 is such a row, and in the last whole run it was the
+only top-level row that missed the cache in this way. A row whose headers
+match keeps ``-O1`` and the cache.
+
+The optimization level changes no result. We built commit 412038e with
+and without these settings on the shared 8-CPU machine, while layouts and
+other builds ran on it (load average 8 to 16). Each nog or min model was built
+from clean without a compiler cache (``CCACHE_DISABLE=1``), the ``-O1`` and
+``-Og`` builds side by side with one job each, so that both saw the same
+load. The eight tests ran through the test runner two at a time, with the
+seeds of their targets. The mutant rows ran through the runner with a
+one-row ``MUTANT_TABLE``, one after another, each from the same cache of a
+coverage build of the default model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - Build or run
+     - ``-O1`` CPU (s)
+     - ``-Og`` CPU (s)
+     - Measured with
+   * - nog model, Verilator included
+     - 342
+     - 259
+     - ``make tb-bin-nog`` with ``COVERAGE=1``
+   * - min model, Verilator included
+     - 337
+     - 270
+     - ``make tb-bin-min`` with ``COVERAGE=1``
+   * - the eight nog and min tests
+     - 29.0
+     - 36.8
+     - ``make tb-<name>`` with ``COVERAGE=1``
+   * - M22 row, build
+     - 311
+     - 251
+     - ``make mutants-ci``
+   * - M22 row, kill run
+     - 0.5
+     - 0.6
+     - ``make mutants-ci``
+
+Each of the eight tests passed both ways and wrote the same log and, byte
+for byte, the same coverage data file. M22 was killed both ways by
+``tb-walk_slot_starvation`` with the same log, in which
+``a_response_own_vpn`` and ``a_response_key`` of core 3 fire in cycle
+6,715,000. The cache served 7 of the M22 copy's 129 compiles at ``-O1``
+(the Verilator run-time library and the DPI file) and 6 at ``-Og``. M03,
+whose headers match, was built at ``-O1`` from the same cache in 35 s of
+CPU with 127 of its 129 compiles served, and was killed. Built one after
+another with two jobs each, the nog and min models took 379 and 375 s at
+``-O1`` and 268 and 293 s at ``-Og``. Together the settings take about
+200 s of CPU off a CI run, about 3% of it.
+
+The settings that were not taken were measured on commit edb1d28, on the
+same machine, under a load that varied so much that one build took from
+326 s to 510 s of CPU at different hours. So a setting is compared with a
+build or run that was started beside it, except where the table says that
+they ran one after another. Each model was verilated with the Verilator
+command of its ``make COVERAGE=1`` target and compiled with the generated
+makefile (``make -j1``, no compiler cache), with the ``OPT_FAST``,
+``OPT_SLOW`` or ``OPT_GLOBAL`` of the setting. The tests ran with the
+arguments of their ``make tb-<name>`` targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Setting
+     - CPU (s)
+     - Outcome
+   * - nog model at ``-O0`` instead of ``-Og``
+     - build 243 against 293, ``tb-random_short_nog`` 51 against 12.5
+     - not taken
+   * - default model, ``-Og`` instead of ``-O1``
+     - ``tb-random_remote_resets`` 230 against 187,
+       ``tb-shootdown_bound_full_load`` 123 against 96,
+       ``tb-reset_in_traffic`` 141 against 116
+     - not taken, the tests of the default and nolink models grow by more
+       than their builds shrink
+   * - ``-O1`` with ``-fno-ipa-modref``, and with ``-fno-tree-dse`` too
+     - build 366 and 379 against 334 at ``-O1``, one after another
+     - no gain
+   * - slow-path C++ at ``-O1`` or ``-Os``
+     - the coverage set-up file alone ran past 1,750 s, against 16 s at
+       ``-O0``
+     - kept at ``-O0``
+   * - Verilator's run-time library at ``-O2`` instead of ``-Os``
+     - ``tb-shootdown_bound_full_load`` 94 against 96 and 100,
+       ``tb-random_single`` 28.0 against 27.6 and 27.7
+     - no gain
+   * - ``--output-groups 8``
+     - build 385 against 326 at 24 groups, one after another
+     - not taken, gcc's time grows faster than the size of a file
+   * - clang 14 instead of gcc 12, per file, one after another
+     - RTL splits 3.3 to 5.8 against 6.5 to 7.6, the largest class file 32
+       against 11, the coverage set-up file 41 against 17
+     - not taken, and ``.ci/run`` does not install clang
+   * - ``--no-decoration``
+     - Verilator 26.5 against 27.5
+     - no gain
+
+The nolink model was left at ``-O1``, because its nine tests take 188 s of
+CPU and would grow by about 47 s at ``-Og``, against about 80 s saved in its
+build. The unit benches were left as they are: at ``-Og`` their five builds
+took 242 s against 281 s, but ``test-walker`` ran 16.1 s against 12.4 s, and
+it is also the kill test of the walker's mutant rows. A mutant row is not
+built at ``-O0`` either, because a long kill run (the watchdog kill of M23
+takes 130 s at ``-O1``) could grow fivefold.
+
+For ``xlink.both``, the longest proof, we ran ABC on the AIG that sby writes
+for the task, with the task's ``pdr -v -l`` and with other preparations of
+the same model, three at a time. Every variant proved the property, and
+none was faster than the task as it stands: ``pdr`` alone took 349 s and,
+in another run, 512 s, ``scorr`` before it 623 s, ``dc2; scorr; dc2``
+before it 480 s, ``fold -s`` 524 s and ``pdr`` without the anytime schedule
+639 s. The task was left as it is.
+
+The six-CPU run of commit 057186d shows where the CPU of a run goes. Its
+log gives the CPU time of each step, each build and each mutant row, and
+the test runs are the rest of ``test-cov``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part of the run on commit 057186d
+     - CPU (s)
+     - Share
+   * - ``lint-elab``
+     - 154
+     - 3%
+   * - Four top-level coverage builds at ``-O1``, Verilator included
+     - 1,576
+     - 26%
+   * - Five unit bench builds
+     - 308
+     - 5%
+   * - The 93 test runs, and make's own work in that step
+     - 1,782
+     - 29%
+   * - ``coverage-ci`` and ``qemu-ci``
+     - 18
+     -
+   * - Mutant row builds (M22 333, the 17 other top-level rows 31 to 40
+       each, the 11 unit rows 8 to 24 each)
+     - 1,052
+     - 17%
+   * - Mutant kill runs
+     - 181
+     - 3%
+   * - The rest of ``formal-mutants``: the formal tasks, the eqy proofs
+       of M02 and M24 (``xlink.both`` took 768 s and M02 584 s of wall
+       time) and the mutant copies
+     - 994
+     - 16%
+   * - whole run
+     - 6,065
+     -
+
+On commit 412038e, with two jobs (``NPROC=2``) under a load average of 9
+to 14, ``make lint-elab`` took 134 s of CPU and 68 s of wall time, and the
+default coverage model took 345 s of CPU and 200 s from clean (``make tb-bin-default`` with
+``COVERAGE=1`` and ``CCACHE_DISABLE=1``), 22 s of it in Verilator. Through
+a cold compiler cache the same build took 355 s, with 129 compiles.
+
+The longest kill run is M23's, 130 s, because the mutant hangs every
+register access and only the 400,000-cycle watchdog ends the test. Four of
+its five other tests end the same way (``tb-reg_reset_values`` passes), and
+the interface specification sets no bound on a register access that a
+shorter check could use. No model is built twice in one run, no test or
+formal task is listed twice, and the formal tasks run only in
+``formal-mutants``. A mutant copy verilates its model again, and the QEMU
+cross-check builds a small model of its own.
 
 Status
 ------

@@ -215,8 +215,11 @@ split_cycle abt_miss_table {wr_pending*} abt_core_port {wr_pending} 200 320
 # walker's split report follows into the engine's registered retire
 # decision. The retirement itself starts from that register, and the map
 # sends the retire mask to the slices, the core ports and the VS cache
-# (through an OR with the engine's own clear in abt_top).
-split_cycle abt_shootdown {rt_mask*} abt_ltag_map {rt_mask*} 400 30
+# (through an OR with the engine's own clear in abt_top). The engine's mark
+# leaves from a flop, 152 ps after the clock before placement, so it is due
+# at 300 ps. After the wire that leaves the map 217 ps to pass it on to
+# ltag_active, which took 131 ps with the port buffers after global routing.
+split_cycle abt_shootdown {rt_mask*} abt_ltag_map {rt_mask*} 300 30
 split_cycle abt_ltag_map {ltag_active*} abt_walker {ltag_active*} 540 290
 split_cycle abt_ltag_map {ltag_active*} abt_slice {ltag_active*} 540 460
 split_cycle abt_ltag_map {ltag_active*} abt_shootdown {ltag_active*} 540 30
@@ -235,9 +238,11 @@ split_cycle abt_walker {wd_valid wd_fill} abt_miss_table {wd_valid wd_fill} 1500
 # Walk cache lookups are answered in the step cycle. The key comes from the
 # walker's step registers (the G-stage page number through the step logic),
 # the cache searches its 64 entries, and the walker's step logic uses the
-# result. Both caches abut the walker.
+# result. Both caches abut the walker. The walker builds every G-cache
+# outcome from its step registers and lets the answer only select one, so
+# the G cache's hit and permissions are due at 1,880 ps rather than 1,850.
 split_cycle abt_walker {gc_lk_vmid* gc_lk_gpn*} abt_walk_cache_g {lk_vmid* lk_gpn*} 820 10
-split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1850 10
+split_cycle abt_walk_cache_g {lk_hit lk_perm*} abt_walker {gc_lk_hit gc_lk_perm*} 1880 10
 split_cycle abt_walk_cache_g {lk_size* lk_ppn*} abt_walker {gc_lk_size* gc_lk_ppn*} 1950 10
 split_cycle abt_walker {vsc_lk_ltag* vsc_lk_vpn*} abt_walk_cache_vs {lk_ltag* lk_vpn*} 300 10
 split_cycle abt_walk_cache_vs {lk_hit lk_level*} abt_walker {vsc_lk_hit vsc_lk_level*} 1500 10

@@ -75,7 +75,7 @@ Top-level figures come from the default build against the memory model with 150-
 | Scrubber sweep with no lookup load, start to done | 130 cycles | 130 cycles | `make tb-scrub_sweep_idle` |
 | Urgent scrubber sweep, every slice taking a lookup each cycle | 258 cycles | 258 cycles | `make tb-scrub_sweep_urgent` |
 | Wait of a lookup for a freed tag, presented to accepted | | 128 to 138 cycles idle, 264 to 266 urgent | `make tb-scrub_sweep_idle`, `make tb-scrub_sweep_urgent` |
-| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles (VA fence, global command) and -3 to +1 (ASID fence), all answered no later than the acknowledge, none after it (run on its own, not in the CI run) | `make tb-hit_at_engine_start` |
+| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles after commands that probe (VA fence, global commands by VA and by VA ranges of 4 and 8 pages, remote commands by VA, HFENCE.VVMA) and -3 to +1 after commands that retire (ASID fence, global commands by a 16-page VA range, ASID or VMID, remote commands by ASID, VMID or GPA, HFENCE.GVMA). A flush-all, global or fence, gives hits accepted from -3 to -1, and lookups accepted at 0 and +1 miss. All hits answered no later than the acknowledge (for a remote command, its L1 broadcast), none after it (each test run on its own, not in a CI run) | `make tb-hit_at_engine_start`, `make tb-hit_at_engine_start_remote`, `make tb-hit_at_engine_start_stage`, `make tb-hit_at_engine_start_global` |
 | Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 402 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
 | Local tag wait in the tag-map unit bench, under churn and with tags held past their sweep | 216 cycles in that bench | 139 cycles over 7,390 answers | `make test-ltag_map` |
 | Local tag wait with every tag held by a miss and a 2,500-cycle memory, default and `min` builds | the holder's answer plus 600 cycles | 9,639 cycles, 5 cycles after the first holding miss was answered (bound 20,344) | `make tb-tag_wait_slow_memory`, `make tb-tag_wait_slow_memory_min` |
@@ -92,10 +92,10 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
 | Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
 | Mutants killed, proved equivalent or waived (33 rows) | all 33, at most two waived | 29 killed, 2 equivalent (eqy), 2 waived, all 33 in CI | `make mutants-ci` |
-| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | 2,308 s (38 minutes), 6,065 s CPU, every step passing, on commit 057186d pinned to six CPUs of an 8-CPU machine that was also running a unit layout and other builds: install 17 s, `lint-elab` 87 s (154 s CPU), `test-cov` 1,419 s (3,666 s CPU, 93 of 93 tests), `coverage-ci` 2 s, `qemu-ci` 14 s, `formal-mutants` 769 s (2,227 s CPU, `xlink.both` 768 s, 2,849 of 3,033 mutant compiles served by the cache). Later commits change only documents | `bash .ci/run` |
-| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not run on this tree. On commit c6615df it took 4,922 s (82 minutes) and 9,654 s of CPU. This tree's six-CPU run took 6,065 s of CPU, so on two CPUs it needs at least 51 minutes | `bash .ci/run` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | 2,308 s (38 minutes), 6,065 s CPU, every step passing, on commit 057186d pinned to six CPUs of an 8-CPU machine that was also running a unit layout and other builds: install 17 s, `lint-elab` 87 s (154 s CPU), `test-cov` 1,419 s (3,666 s CPU, 93 of 93 tests), `coverage-ci` 2 s, `qemu-ci` 14 s, `formal-mutants` 769 s (2,227 s CPU, `xlink.both` 768 s, 2,849 of 3,033 mutant compiles served by the cache). Later commits register the shootdown engine's masks, add start-cycle tests, and compile the nog and min models and M22's mutant row at `-Og`, which takes about 200 s of CPU off a run and changes no result (Aberlour-TLB verification plan, Compile settings) | `bash .ci/run` |
+| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not run on this tree. On commit c6615df it took 4,922 s (82 minutes) and 9,654 s of CPU. The six-CPU run of commit 057186d took 6,065 s of CPU, and the compile settings added since take about 200 s off that, so on two CPUs a run needs at least 49 minutes, more for the tests added since | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`).
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here) and in the walker's write-back register and read stage (Aberlour-TLB implementation document, Walker timing), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`). The changed walker, synthesized alone and timed the same way, keeps +239.3 ps at its flops (+75.4 ps before the change, at its read queue count) and +45.6 ps at the `mr_ltag` output, which passes `ws_ltag` straight through (`make sta-abt_walker`).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -110,7 +110,7 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
-The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Every unit output must now hold until 50 ps after the clock, the same that every unit input assumes, so the layouts made before that correction no longer count. With the corrected constraints, the scrubber, the core port, the crossbar, the PTE port and the link have passed their layouts, the engine misses setup by 2.9 ps after two attempts, and the other units have not finished (Known issues). The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
+The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Every unit output must now hold until 50 ps after the clock, the same that every unit input assumes, so the layouts made before that correction no longer count. With the corrected constraints, the scrubber, the core port, the crossbar, the PTE port and the link have passed their layouts, the engine missed setup by 2.9 ps after two attempts before its masks moved to a register, and the other units have not finished (Known issues). The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
 
 ## Known issues
 
@@ -118,20 +118,20 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails. Under the constraints in which every unit output holds until 50 ps after the clock, which is what every unit input assumes, `abt_scrubber` (+99.6 ps setup at the slow corner, +8.5 ps hold at the fast corner), `abt_core_port` (+4.5 ps, +3.4 ps), `abt_pte_port` (+390.5 ps, +6.5 ps), `abt_xbar` (+18.2 ps, +32.2 ps) and `abt_xlink` (+74.9 ps, +9.0 ps) pass. `abt_shootdown` routes cleanly with +15.0 ps hold but misses its restart-mark split by 2.9 ps at the slow corner, and a second layout with the marks kept on one edge missed by 18.4 ps, so that pin constraint is not kept, so the engine is a miss after two attempts at -2.9 ps. `abt_ltag_map` misses setup by 13.6 ps after global routing on the feed-through from `rt_mask` to `ltag_active`, in its second attempt (a die at 25% utilization with the two pins of each tag side by side, after -238.1 ps on a 12% die). Its 117 ps share in the map is less than the port buffers and two gates take (131 ps), so the path needs a different split or an RTL change, and its detailed routing was stopped at 12 GB. `abt_walker` (+0.3 ps), `abt_cmd_regs` (+59.5 ps) and `abt_walk_cache_vs` (+61.5 ps) had no failing path after global routing, but their detailed routing was killed when the machine ran out of memory with other layouts routing beside them. `abt_walk_cache_g` stood at -33.9 ps after global routing, on its lookup page number to `lk_perm`, and its detailed routing was stopped to leave the machine to the CI run. `abt_slice` and `abt_miss_table` were not laid out with these constraints, because each needs 11 to 15 GB in detailed routing and must run alone on a quiet machine. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails. Under the constraints in which every unit output holds until 50 ps after the clock, which is what every unit input assumes, `abt_scrubber` (+99.6 ps setup at the slow corner, +8.5 ps hold at the fast corner), `abt_core_port` (+4.5 ps, +3.4 ps), `abt_pte_port` (+390.5 ps, +6.5 ps), `abt_xbar` (+18.2 ps, +32.2 ps) and `abt_xlink` (+74.9 ps, +9.0 ps) pass. `abt_shootdown` routed cleanly with +15.0 ps hold but missed its restart-mark split by 2.9 ps at the slow corner, through the decode of its state, and a second layout with the marks kept on one edge missed by 18.4 ps, so that pin constraint is not kept. `abt_ltag_map` missed setup by 13.6 ps after global routing on the feed-through from `rt_mask` to `ltag_active`, in its second attempt (a die at 25% utilization with the two pins of each tag side by side, after -238.1 ps on a 12% die), where its 117 ps share was less than the port buffers and two gates took (131 ps). Its detailed routing was stopped at 12 GB. The engine's masks now leave from a register, and the retire mask split moved from 400 ps to 300 ps, which gives the map 217 ps (`make sta-abt_shootdown` +148.0 ps at `rt_mask` before placement). Neither unit has been laid out again since. `abt_walker` (+0.3 ps), `abt_cmd_regs` (+59.5 ps) and `abt_walk_cache_vs` (+61.5 ps) had no failing path after global routing, but their detailed routing was killed when the machine ran out of memory with other layouts routing beside them. `abt_walk_cache_g` stood at -33.9 ps after global routing, on its lookup page number to `lk_perm`, and its detailed routing was stopped to leave the machine to the CI run. `abt_slice` and `abt_miss_table` were not laid out with these constraints, because each needs 11 to 15 GB in detailed routing and must run alone on a quiet machine. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
-| open item | CI time | The whole run of this tree took 101 CPU-minutes (`test-cov` 61, `formal-mutants` 37) on six CPUs, against 161 on commit c6615df, but it was not run on two CPUs, so its two-CPU time is an estimate (at least 51 minutes). Part of the drop is M08's row, which left the table and had cost a whole model build (755 s of CPU), and part is the lighter load of the machine, which this measure does not separate out. |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In this tree's CI run the cache served 2,849 of 3,033 mutant compiles. M22's row missed more of the cache than the others and took 333 s of build CPU. M02's eqy proof took 584 s in that run. |
-| verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs cut the 1,024-cycle drain counter and prove its length in a separate task, and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
+| open item | CI time | The whole run of commit 057186d took 101 CPU-minutes (`test-cov` 61, `formal-mutants` 37) on six CPUs, against 161 on commit c6615df, but it was not run on two CPUs, so the two-CPU time of this tree is an estimate (at least 49 minutes, with the compile settings added since). Part of the drop is M08's row, which left the table and had cost a whole model build (755 s of CPU), and part is the lighter load of the machine, which this measure does not separate out. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 057186d the cache served 2,849 of 3,033 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles (333 s of build CPU at `-O1` in that run). Its model is now compiled at `-Og`, which took 251 s against 311 s at `-O1` when the row was run alone on commit 412038e (`make mutants-ci` with a one-row `MUTANT_TABLE`). M02's eqy proof took 584 s in that run. |
+| verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs in CI cut the 1,024-cycle drain counter and prove its length in a separate task (the full drain is proved by `make formal-xlink.full`, outside CI), and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
-| verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. The default link proofs pass with the register (`make formal-xlink.both`, abc pdr, 991 s CPU, and `xlink.reset`), as do the non-default `xlink.safety` and `xlink.cover`. `xlink.progress` and `xlink.full` have not been run with it. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
+| verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 376 s CPU), `make formal-xlink.reset` (under 1 s), `make formal-xlink.progress` (458 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,566 s CPU, 26 minutes, 3.9 GB peak), `make formal-xlink.safety` (270 s) and `make formal-xlink.cover` (smtbmc, all five points, 45 s). The pdr time of `xlink.both` varies from run to run on one tree (991 s CPU in an earlier run). The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
 | verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when the retired tags that a port counts on have no holder at the end of their sweep. A tag retired while a miss holds it comes back only when that miss is answered, so with slow memory the wait follows the holder's walk (9,639 cycles with a 2,500-cycle memory and every tag held by a miss, `make tb-tag_wait_slow_memory`). The checker `a_tag_wait_limit` leaves out the cycles in which held tags leave the port short and adds a sweep for each tag retired in the cycle it is handed out. A steady stream of commands that retire a tag in each of its hand-out cycles would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. |
 | verification limit | context release order | The miss table frees one ready walk context per cycle, round-robin, so a ready context is freed within 15 cycles of waiting (`a_free_in_time`, worst wait 14 cycles in `make tb-release_under_quick_walks`). With the earlier lowest-index release, that test fails only through this assertion: its own check of the capped core's seventh miss passed on the old release too, because the old release never held all six of that core's contexts at once there. The formal miss table proof runs at two and three contexts, where both releases meet the bound. |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
-| verification limit | engine start cycle | `tb-hit_at_engine_start` presents a lookup to a covered page from another core in every cycle from three before the start of a VA fence, an ASID fence and a global command by VA to three after it. Every such lookup accepted up to the second cycle after the start (the first, for the ASID fence) hit and answered no later than the acknowledge. A lookup presented later is held with ready low and misses, so no hit is accepted in the third cycle after a start and the cover point `c_start_hit_after_3` is excluded. Remote commands and VS-stage and G-stage commands are not swept this way. |
+| verification limit | engine start cycle | A lookup to a covered page is presented from another core in every cycle from three before the start of a command to three after it. `tb-hit_at_engine_start` sweeps a VA fence, an ASID fence and a global command by VA on a host page, `tb-hit_at_engine_start_remote` five remote commands (host VA and ASID, host ASID, VMID at the VS stage, guest VA with ASID and VMID, GPA with VMID), `tb-hit_at_engine_start_stage` an HFENCE.VVMA by guest VA and an HFENCE.GVMA by GPA on a guest page, and `tb-hit_at_engine_start_global` global commands by host VA ranges with ASID (4 pages, 8 pages ending at the page, 16 pages), by host ASID, by VMID at the VS and at the G stage, and flush-all, and a flush-all fence (kind 3). Every such lookup accepted up to the second cycle after the start of a command that probes, or the first after one that retires (the ASID fence, the global commands by a 16-page range, ASID and VMID, the remote commands by ASID, VMID and GPA, and the HFENCE.GVMA), hit and answered no later than the acknowledge, or for a remote command no later than its L1 broadcast. After a flush-all the lookup hits only when accepted before the start and misses when accepted in the start cycle or the next. A lookup presented later is held with ready low and misses, so the cover points `c_start_hit_after_3`, `c_start_vs_hit_after_3`, `c_start_g_hit_after_2`, `c_start_g_hit_after_3`, `c_start_remote_hit_after_3`, `c_start_range_hit_after_3`, `c_start_context_hit_after_2`, `c_start_context_hit_after_3`, `c_start_all_hit_after_2` and `c_start_all_hit_after_3` are excluded. Global commands by guest VA or GPA, ranges at the VS and G stages, and remote ranges and flush-alls are not swept this way. |
 | verification limit | pipeline model cuts | To finish within five minutes, the Murphi pipeline model starts the engine in the cycle after the page-table edit and lets ASID fences name only the context with the split page (Aberlour-TLB formal models, Pipeline model). `tb-inval_on_leaf_return`, `tb-hit_at_engine_start`, `tb-resolve_during_retire` and `tb-waiting_miss_after_asid_fence` cover what the cuts leave out. `make model` took 189 s on two threads, 140 s of it in the link model, so a busier machine than the one it was measured on may bring it near the limit. |
 | verification limit | core request ready check | The core request monitor checks the ready rule of the interface specification (Core requests) from the ports only. It cannot see slot grants, maintenance or local tags, so it never flags a lookup that waits for a slice. A planted core port fault that holds lookups off with only one slot in flight owned passed eight top-level tests, and one that holds context writes off in the same stall fails `tb-ctxw_ordering`. |
 | testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
