@@ -155,7 +155,7 @@ module abt_walk_cache_g (
     end
   end
 
-  // The hit and the permissions are due 100 ps before the PPN, so they do not
+  // The hit and the permissions are due 70 ps before the PPN, so they do not
   // wait for the valid match, which drives the wide PPN select. They are
   // taken from the live entries, which give the same answer (see live_reg
   // below).
