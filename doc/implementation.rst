@@ -620,23 +620,24 @@ output has at least +100.7 ps (``make sta-abt_slice`` with
 ``VERILOG_DEFINES="-D ABT_FAKERAM"``), where the full-size slice before the
 registers missed the result split by 114 to 118 ps.
 
-The G cache answers a lookup in the walker's step cycle. Its key arrives
-at 828 ps, and the hit and permissions are due at 1,850 ps, 100 ps before
-the PPN and size. The compare takes the page number field by field, so an
-entry's size gates four field results (the bits inside 64 KiB, 2 MiB, 1 GiB
-and 512 GiB) that the entry keeps in flops. Each entry's valid match drives
-the 51-bit select of the PPN, size and fields, so the hit and permissions do
-not use it. An insertion writes its leaf into every free and overlapped
-entry as well as the one it takes, and a live bit marks an entry that holds
-a valid leaf or such a copy. We select the hit and permissions from the live
-entries, which give the same answer as the valid ones (checker assertions
-``a_live_hit`` and ``a_live_perm``). ABC in the flow's synthesis does not
-see the port budgets, and it saves area on every path until that path is
-nearly as slow as the unit's longest one, which is an insertion. The entry
-that an insertion takes is therefore picked as a one-hot vector from
+The G cache answers a lookup in the walker's step cycle. Its key arrives at
+828 ps, and the hit and permissions are due at 1,880 ps, 70 ps before the
+PPN and size (1,950 ps). The compare takes the page number field by field,
+so an entry's size gates four field results (the bits inside 64 KiB, 2 MiB,
+1 GiB and 512 GiB) that the entry keeps in flops. Each entry's valid match
+drives the 51-bit select of the PPN, size and fields, so the hit and
+permissions do not use it. An insertion writes its leaf into every free and
+overlapped entry as well as the one it takes, and a live bit marks an entry
+that holds a valid leaf or such a copy. We select the hit and permissions
+from the live entries, which give the same answer as the valid ones (checker
+assertions ``a_live_hit`` and ``a_live_perm``). ABC in the flow's synthesis
+does not see the port budgets, and it saves area on every path until that
+path is nearly as slow as the unit's longest one, which is an insertion. The
+entry that an insertion takes is therefore picked as a one-hot vector from
 per-group prefixes, with no encode and decode. Before placement the hit
-has +406.7 ps, the permissions +440.7 ps, the size +459.0 ps and the
-PPN +425.5 ps (``make sta-abt_walk_cache_g``, 46,760 cells).
+has +436.7 ps, the permissions +470.7 ps, the size +459.0 ps and the
+PPN +425.5 ps, and the unit's worst path, from the clear VMID to an entry's
+page number, has +386.6 ps (``make sta-abt_walk_cache_g``, 46,760 cells).
 
 The walk response handshake is a loop within one cycle. A restart mark from
 the engine can withdraw the miss table's ``wr_valid``, the core port turns
