@@ -396,19 +396,57 @@ module abt_ltag_map (
   assign sweep_need = retired_reg & ~swept_reg & ~flush_count;
   assign ltag_free  = free_vec;
 
-  // Key read for the walker
-  wire [(NTAG+1)*KEY_W-1:0] mr_chain;
-  assign mr_chain[KEY_W-1:0] = {KEY_W{1'b0}};
+  // Key read for the walker. Each half of mr_ltag is predecoded, and every
+  // tag ANDs one line of each with its FREE check. We OR the keys in groups
+  // that share the upper half and keep these nets, because synthesis left
+  // alone chained the 32-way OR four gates deep and the read missed its
+  // budget after routing.
+  localparam integer READ_LO_W = TAG_W - TAG_W / 2;
+  localparam integer READ_HI_W = TAG_W / 2;
+  localparam integer GROUP_N = 1 << READ_LO_W;
+  localparam integer NGROUP = (NTAG + GROUP_N - 1) / GROUP_N;
+
+  (* keep *) wire [(1 << READ_HI_W)-1:0] read_hi;
+  (* keep *) wire [GROUP_N-1:0] read_lo;
+  (* keep *) wire [NTAG-1:0] read_pick;
+  (* keep *) wire [NGROUP*KEY_W-1:0] read_group;
+  reg [KEY_W-1:0] read_key;
 
   generate
-    for (t = 0; t < NTAG; t = t + 1) begin : g_read
-      wire pick_read;
-      assign pick_read = mr_ltag == t && !free_vec[t];
-      assign mr_chain[(t+1)*KEY_W+:KEY_W] = mr_chain[t*KEY_W+:KEY_W]
-          | (key_flat[t*KEY_W+:KEY_W] & {KEY_W{pick_read}});
+    for (u = 0; u < (1 << READ_HI_W); u = u + 1) begin : g_read_hi
+      assign read_hi[u] = (mr_ltag >> READ_LO_W) == u;
+    end
+
+    for (u = 0; u < GROUP_N; u = u + 1) begin : g_read_lo
+      assign read_lo[u] = mr_ltag[READ_LO_W-1:0] == u;
+    end
+
+    for (t = 0; t < NTAG; t = t + 1) begin : g_read_pick
+      assign read_pick[t] = read_hi[t/GROUP_N] & read_lo[t%GROUP_N] & ~free_vec[t];
+    end
+
+    for (u = 0; u < NGROUP; u = u + 1) begin : g_read_group
+      reg [KEY_W-1:0] group_key;
+      integer k;
+
+      always @(*) begin
+        group_key = {KEY_W{1'b0}};
+        for (k = u * GROUP_N; k < (u + 1) * GROUP_N && k < NTAG; k = k + 1) begin
+          group_key = group_key | (key_flat[k*KEY_W+:KEY_W] & {KEY_W{read_pick[k]}});
+        end
+      end
+
+      assign read_group[u*KEY_W+:KEY_W] = group_key;
     end
   endgenerate
 
-  assign mr_key = mr_chain[NTAG*KEY_W+:KEY_W];
+  always @(*) begin
+    read_key = {KEY_W{1'b0}};
+    for (i = 0; i < NGROUP; i = i + 1) begin
+      read_key = read_key | read_group[i*KEY_W+:KEY_W];
+    end
+  end
+
+  assign mr_key = read_key;
 
 endmodule

@@ -36,7 +36,9 @@ module abt_ltag_map_sva (
     input wire tag_wait,
     input wire [`ABT_NLTAG-1:0] sweep_mask,
     input wire [`ABT_NLTAG-1:0] rt_mask,
-    input wire [`ABT_NLTAG*`ABT_KEY_W-1:0] key_flat
+    input wire [`ABT_NLTAG*`ABT_KEY_W-1:0] key_flat,
+    input wire [`ABT_LTAG_W-1:0] mr_ltag,
+    input wire [`ABT_KEY_W-1:0] mr_key
 );
 
   localparam integer NTAG = `ABT_NLTAG;
@@ -234,6 +236,10 @@ module abt_ltag_map_sva (
   assert property (|rv_ack |-> key_flat[rv_ltag*KEY_W+:KEY_W] == ack_key);
   a_key_unique :
   assert property (!dup_key);
+
+  // Key read of any tag. A FREE tag reads as zero, whatever its entry holds.
+  a_key_read :
+  assert property (mr_key == (ltag_free[mr_ltag] ? '0 : key_flat[mr_ltag*KEY_W+:KEY_W]));
 
   // Tag life cycle
   a_state_onehot :
