@@ -15,7 +15,8 @@ module ltag_map_formal (
     input wire [`ABT_LTAG_W-1:0] split_ltag,
     input wire sweep_done,
     input wire [`ABT_NLTAG-1:0] sweep_mask,
-    input wire flush_swept
+    input wire flush_swept,
+    input wire [`ABT_LTAG_W-1:0] read_ltag
 );
 
   localparam integer NTAG = `ABT_NLTAG;
@@ -36,7 +37,6 @@ module ltag_map_formal (
   wire tag_wait;
   wire [NTAG-1:0] ltag_free;
 
-  // The walker port reads the key of the tag being handed out.
   abt_ltag_map dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -55,7 +55,7 @@ module ltag_map_formal (
       .rt_valid(rt_valid),
       .rt_mask(rt_mask),
       .ret_mask(ret_mask),
-      .mr_ltag(rv_ltag),
+      .mr_ltag(read_ltag),
       .mr_key(mr_key),
       .split_valid(split_valid),
       .split_ltag(split_ltag),
@@ -162,8 +162,9 @@ module ltag_map_formal (
       assert ((past_free & ~ltag_free & (hold_any | past_hold)) == {NTAG{1'b0}});
       // a port is given only a live tag, never one retiring in that cycle
       assert (!(|rv_ack) || (ltag_active[rv_ltag] && !ret_mask[rv_ltag]));
-      // and it is the tag of the port's own context
-      assert (!(|rv_ack) || mr_key == ack_key);
+      // and it is the tag of the port's own context, seen when the key read
+      // is of the answered tag
+      assert (!(|rv_ack) || read_ltag != rv_ltag || mr_key == ack_key);
       // at most one port is answered a cycle
       assert ((rv_ack & (rv_ack - 1'b1)) == {NPORT{1'b0}});
       // only ACTIVE tags retire, and the states exclude each other
@@ -175,6 +176,15 @@ module ltag_map_formal (
     end
     // no port is answered in reset
     if (past_valid && !rst_n) assert (rv_ack == {NPORT{1'b0}});
+  end
+
+  // Key read of any tag: the fields of its entry, and zero for a FREE tag. At
+  // the proof sizes the fields make up the whole key.
+  always @(posedge clk) begin
+    assert (mr_key[`ABT_KEY_VIRT] == ent_virt[read_ltag] &&
+            mr_key[`ABT_KEY_VMID_R] == ent_vmid[read_ltag*`ABT_VMID_W+:`ABT_VMID_W] &&
+            mr_key[`ABT_KEY_ASID_R] == ent_asid[read_ltag*`ABT_ASID_W+:`ABT_ASID_W]);
+    assert (!ltag_free[read_ltag] || mr_key == {KEY_W{1'b0}});
   end
 
   // What the shootdown proof takes from the map, in every cycle, reset or

@@ -52,6 +52,7 @@ module tb_ltag_map #(
   logic rt_valid;
   logic [NTAG-1:0] rt_mask;
   logic [NTAG-1:0] ret_mask;
+  logic [TAG_W-1:0] read_tag;
   logic [KEY_W-1:0] mr_key;
   logic [NTAG-1:0] sweep_need;
   logic tag_wait;
@@ -77,7 +78,7 @@ module tb_ltag_map #(
       .rt_valid(rt_valid),
       .rt_mask(rt_mask),
       .ret_mask(ret_mask),
-      .mr_ltag(rv_ltag),
+      .mr_ltag(read_tag),
       .mr_key(mr_key),
       .split_valid(1'b0),
       .split_ltag({TAG_W{1'b0}}),
@@ -149,6 +150,26 @@ module tb_ltag_map #(
       swept_seen <= (swept_seen | (sweep_done ? sweep_taken : '0)) & ~ltag_free;
       held_last <= held_now;
     end
+  end
+
+  // Key reads. An answer reads its own tag. Between answers, even cycles read
+  // the tag that a port holds, which must carry that port's context, and the
+  // other cycles step through every tag for the checker. The reads draw no
+  // random numbers, so they leave the seeded traffic alone.
+  int   read_port;
+  logic read_held;
+
+  always_comb begin
+    read_port = int'((cycle >> 1) % NPORT);
+    read_held = rv_ack == '0 && !cycle[0] && held[read_port];
+    if (rv_ack != '0) read_tag = rv_ltag;
+    else if (read_held) read_tag = TAG_W'(held_tag[read_port]);
+    else read_tag = TAG_W'(cycle >> 1);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && read_held && mr_key !== key_of(held_context[read_port]))
+      fail($sformatf("tag %0d held by port %0d reads another key", read_tag, read_port));
   end
 
   // Answers, checked against the port's own context and every other holder
