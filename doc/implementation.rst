@@ -1035,6 +1035,14 @@ the two gates and the output buffer took 131 ps after global routing. The
 split at 300 ps now gives the map 217 ps for that path (Budgets), and the
 map has not been laid out again with it.
 
+The key read (``mr_ltag`` to ``mr_key``) now predecodes each half of
+``mr_ltag`` and ORs the keys in four groups of eight tags that share the
+upper half, with those nets kept through synthesis. Left to itself,
+synthesis had chained the 32-way OR four gates deep. Before placement
+``mr_key`` now has +314.2 ps and ``ltag_active`` +150.5 ps at the slow
+corner, in 29,131 cells (``make sta-abt_ltag_map``). The map has not been
+laid out with this read either.
+
 The walker, the command unit and the VS cache had no failing path after
 global routing. Their detailed routing needs more memory than the machine
 had free while other layouts routed beside it (284 mm of global route for
