@@ -93,20 +93,20 @@ far more memory than the machine has (a 60,000-cell layout takes about
 structure of the table and halves its entry and context searches, so its
 timing is somewhat optimistic against the full size.
 
-The full slice (51,694 cells) was killed at 24 GB in the first pass of
-detailed routing, with 23,132 violations left. Its router memory grows with
-the wire it has routed, so we lay it out with ``ABT_NSP`` at 8 instead of 32.
-The superpage array is the one part of the slice that scales with a count
-and holds no macro, and it makes up most of the difference (about 890 cells
-an entry). All 16 macros, the way array and the lookup pipeline stay as
-they are. The superpage match loses two levels of its OR tree, so the
-slice's timing is a little optimistic on that path, while the paths to and
-from the macros, which decide the lookup, are unchanged.
+Detailed routing of the full slice needs more memory than the build
+machine has, because the router's memory grows with the wire it has routed.
+We therefore lay the slice out with ``ABT_NSP`` at 8 instead of 32. The
+superpage array is the one part of the slice that scales with a count and
+holds no macro, and it makes up most of the difference (about 890 cells an
+entry). All 16 macros, the way array and the lookup pipeline keep their full
+size. The superpage match loses two levels of its OR tree, so the slice's
+timing is a little optimistic on that path, while the paths to and from the
+macros, which decide the lookup, are the same as at full size.
 
 The macros are placed by hand (``syn/slice_macros.tcl``) on a 150 um square
-die. The macro placer had put them along the die edge, where they blocked
-the IO pins, and the router did not converge next to them. A fakeram7_128x64
-has all its pins on one short side, so the macros now stand in four columns
+die, because the macro placer puts them along the die edge, where they block
+the IO pins and the router does not converge next to them. A fakeram7_128x64
+has all its pins on one short side, so the macros stand in four columns
 of four, turned so that two columns face each other across each of two logic
 channels. Ways 0 to 3 share the left channel and ways 4 to 7 the right one.
 The columns leave 8 um to the die edge and 8 um between the two inner
@@ -117,18 +117,19 @@ Units with many ports for their logic get a die sized by the pin count
 rather than by the logic, so that the router can reach every pin. The tag
 map gets less room for its 2,887 pins (0.18 um of edge a pin at 25%),
 because its eviction pick, its key read and its sweep outputs each reduce
-over all 32 tags. On a die sized by the pins (12%, 189 um) the placer spread
-that logic along every edge, and the eviction pick, which has +192.5 ps
-before placement, came to -238.1 ps after global routing.
+over all 32 tags. On a die sized by the pins (12%, 189 um square) the
+placer spreads that logic along every edge, and the eviction pick misses
+setup after global routing on wire alone.
 
 The IO placer puts a unit's pins where its own logic pulls them, which need
-not be where the neighbouring unit sits in ``abt_top``. In the walker's
-first layout the active mask from the tag map came in on one edge and the
-split report left from the far edge, about 120 um of wire on a path that
-has 490 ps in the walker. ``syn/walker_pins.tcl`` therefore puts the active
-mask, the restart marks, the slices' fill ready and the split report on one
-edge, the left one, which faces the VS cache, the engine and the tag map in
-the floorplan below.
+not be where the neighbouring unit sits in ``abt_top``. Left to the
+placer, the walker's active mask input from the tag map and its split
+report output land on opposite edges of the die, about 120 um apart, on a
+path that crosses the walker in the same cycle (the mask arrives at 758 ps
+and the report is due at 1,330 ps). ``syn/walker_pins.tcl`` therefore puts
+the active mask, the restart marks, the slices' fill ready and the split
+report on one edge, the left one, which faces the VS cache, the engine and
+the tag map in the floorplan below.
 
 The tag map passes the engine's retirement mask (``rt_mask``) to its
 ``ltag_active`` outputs in the same cycle, with 217 ps of the map's own, so
@@ -218,10 +219,10 @@ of four.
      - (531, 0)
      - 2,012 um² at 7%, set by the pins
    * - ``abt_ltag_map``
-     - 189 x 189
+     - 131 x 131
      - (0, 183)
-     - 4,184 um² at 12%, set by the pins. The layout now uses 25%
-       (131 x 131), and the floorplan has not been redrawn for it.
+     - 4,184 um² at 25%. The drawing, the positions and the wire lengths
+       use a 189 um die (12%, set by the pins).
    * - ``abt_shootdown``
      - 139 x 139
      - (189, 183)
@@ -254,17 +255,20 @@ of four.
 
 Areas are those of the flow's synthesis of each unit alone (``make
 sta-<unit>``), and a die is the square that the unit's utilization in
-``syn/config.mk`` gives, plus the flow's 1 um margin. The full slice and the
-full miss table are not synthesized for layout, so their dies are scaled
-from the reduced ones by cell count. The pin-limited dies leave room that a
-block layout would fill by giving those units long, thin dies along their
-neighbours, which would shorten several wires below.
+``syn/config.mk`` gives, plus the flow's 1 um margin. The areas come from
+earlier syntheses than the cell counts in Units, and the drawing and the
+wire lengths below use them, so a unit's layout die can differ from the
+table by a few micrometres. The full slice and the full miss table are not
+synthesized for layout, so their dies are scaled from the reduced ones by
+cell count. The pin-limited dies leave room that a block layout would fill
+by giving those units long, thin dies along their neighbours, which would
+shorten several wires below.
 
-Only the walker's pins are placed by hand (``syn/walker_pins.tcl``, on the
-edge facing the VS cache, the engine and the tag map). The IO placer puts
-every other unit's pins where that unit's logic pulls them, so the lengths
-below assume pins that face the neighbour, which the unit layouts do not yet
-guarantee.
+The walker's and the tag map's pins on the retirement path are placed by
+hand (Units), the walker's on its left edge and the map's on its right edge,
+which faces the engine. The IO placer puts every other pin where its unit's
+logic pulls it, so the lengths below assume pins that face the neighbour,
+which the unit layouts do not guarantee.
 
 Wire between units
 ------------------
@@ -327,10 +331,8 @@ buffered every 100 um before legalization (at 178 um or more, the
 resizer reported, buffering only adds delay), the global router put the
 rows on the horizontal layers M2 and M4, most of the wire on M2, and none
 on M6. Timed with global-route parasitics, the rows from 200 um to 1,200 um
-cost 94 ps per 100 um, close to M2 alone. The detailed route of this
-design was stopped, because its router needed more than 7 GB for the
-mostly empty die while a unit layout ran beside it, so no extracted figure
-was taken.
+cost 94 ps per 100 um, close to M2 alone. We have no extracted figure,
+because the detailed router needed more than 7 GB for this mostly empty die.
 
 We adopt 75 ps per 100 um, which ``syn/constraint.sdc`` holds as
 ``wire_delay``. It is the cost of M3, so it holds only if the nets between
@@ -512,9 +514,7 @@ receiving unit gets the signal at 1,435 ps.
 The split times come from the synthesized units timed alone before
 placement (``make sta-<unit>``). Where a path crosses several units in one
 cycle, each unit gets a share of what the cycle leaves after the wires, in
-proportion to its own delay on the path, with a third added for placement
-(the core port's path from the walk response valid to the lookup valid
-takes 146 ps before placement and took 194 ps in its layout).
+proportion to its own delay on the path, with a third added for placement.
 For example, the fence handshake starts at the core request (600 ps after
 the clock). The core port decodes it and raises the fence valid by 800 ps,
 the engine gets it 173 ps later (230 um) and answers with its ready by
@@ -594,10 +594,10 @@ at the start of a command. Times are in picoseconds after the clock.
      - core port to 400, wire 150, tag map to 2,000, wire 150, core port
        300
 
-In this structure the walker's split report lands on the engine's retire
-register, so the retire mask no longer waits for the walker, and the only
-path through five units (restart mark, miss table cancel, core port stall,
-crossbar, slice SRAM address) is gone.
+The walker's split report lands on the engine's retire register, so the
+retire mask does not wait for the walker. The core port's stall reads a
+flop (``wr_pending``), so a restart mark never reaches the crossbar or the
+slice SRAM address in its own cycle.
 
 The miss registers in ``abt_top`` feed both the miss table and the slices'
 hold masks, so they may sit at either end of the 590 um between them. The
@@ -605,20 +605,19 @@ slice therefore delivers its results by 1,030 ps for the core ports, and
 the miss table takes them as flop outputs after the whole wire. Only
 ``make synth`` times the slice side of those registers.
 
-The slice's result split sat at 1,150 ps while the compare key came from the
-queue head and the valid bits were read in cycle 2. With both registered in
-cycle 1 the slice delivers ``res_xlate`` at 820 ps before placement, from a
-macro output through the tag compare and the hit select. Three syntheses of
-the same compare logic, with changes elsewhere in the slice, gave 745 to
-820 ps. The core port keeps the 400 ps it was laid out with (278 ps before
-placement), so the split moved to 1,030 ps and the merge's 450 ps estimate
-became 569 ps, about a quarter over the delay for both the slice and the
-merge. The layout's reduced slice understates the superpage search, so the
-full-size slice (32 superpage entries, 52,663 cells) was also timed before
-placement with the same constraints. Its worst path is +89.8 ps, and every
-output has at least +100.7 ps (``make sta-abt_slice`` with
-``VERILOG_DEFINES="-D ABT_FAKERAM"``), where the full-size slice before the
-registers missed the result split by 114 to 118 ps.
+The slice registers the compare key and the valid bits of the read set in
+cycle 1, so ``res_xlate`` starts at a macro output and passes only the tag
+compare and the hit select. Before placement it leaves at 820 ps, and
+syntheses of the same compare logic with other changes in the slice give
+745 to 820 ps (``make sta-abt_slice``). The core port gets 400 ps for its
+response register (278 ps before placement, ``make sta-abt_core_port``).
+The slice and the merge share the rest, each about a quarter over its
+delay (820 ps and about 450 ps), so the result split is at 1,030 ps and the
+merge gets 569 ps. The layout's reduced slice understates the superpage
+search, so the full-size slice (32 superpage entries, 52,663 cells) is also
+timed before placement with the same constraints (``make sta-abt_slice``
+with ``VERILOG_DEFINES="-D ABT_FAKERAM"``). Its worst path has +89.8 ps, and
+every output has at least +100.7 ps.
 
 The G cache answers a lookup in the walker's step cycle. Its key arrives at
 828 ps, and the hit and permissions are due at 1,880 ps, 70 ps before the
@@ -646,22 +645,22 @@ when no lookup is in cycle 2 and no fence answer waits), and the miss
 table's response registers take ``wr_ack`` back. Before placement the
 three unit shares take 382 ps (restart mask to ``wr_valid``, reduced miss
 table), 184 ps (``wr_valid`` to ``wr_ack``) and 321 ps (``wr_ack`` to the
-response registers, with setup). With the engine's 355 ps and 480 ps of
-wire that ends at 1,722 ps, 728 ps inside the cycle, so the split gives
-each unit its delay plus about 80%. At 94 ps per 100 um (nets on M2) the loop
+response registers, with setup), from ``make sta-abt_miss_table`` and
+``make sta-abt_core_port``. With the engine's 355 ps and 480 ps of wire
+that ends at 1,722 ps, 728 ps inside the cycle, so the split gives each
+unit its delay plus about 80%. At 94 ps per 100 um (nets on M2) the loop
 still has 602 ps left. The core port's stall reads ``wr_pending``, a flop
 of the miss table, which arrives by 440 ps.
 
 The engine's restart marks, retire mask and VS cache clear all leave from
 one register, which it loads with the command's scope in the start cycle.
-They do not pass the decode of its state, which spread over 32 outputs and
-missed the restart-mark split in the engine's layout. The retire mask is due
-at 300 ps. Before placement the engine delivers it at 152 ps
-(``make sta-abt_shootdown``), and after 23 ps of wire the tag map has
-217 ps to pass it on to ``ltag_active``. With the port buffers that pass
-took 131 ps after global routing in the map's layout
-(``make pnr-abt_ltag_map``). The engine's share, the wire and the map's
-share still add up to the 540 ps at which ``ltag_active`` is due.
+They do not pass the decode of its state, because that decode fans out to
+32 outputs and missed the 340 ps restart-mark split when laid out. The
+retire mask is due at 300 ps. Before placement the engine delivers it at
+152 ps (``make sta-abt_shootdown``), and after 23 ps of wire the tag map has
+217 ps until ``ltag_active`` is due at 540 ps. On its way there
+``rt_mask`` passes only an OR with the map's eviction mask and an AND with
+the active flops.
 
 Running a layout
 ----------------
@@ -1252,14 +1251,13 @@ they can only be routed one at a time on a quiet machine.
 Walker timing
 ~~~~~~~~~~~~~
 
-The G cache's answer (``gc_lk_perm``, ``gc_lk_size``) reaches the walker at
-1,858 ps with its wire. In the walker's layout above, every one of the ten
-worst endpoints after global routing started there, except the G-cache key
-output ``gc_lk_gpn``, which waited for the drop flag behind a 16-way select
-on ``step_ctx_reg``. The answer fanned out to the held results of all
-sixteen contexts, the read queue's count, the VS-cache insert and the
-output register, and placement buffered each of these fan-outs. The walker
-now keeps the answer to a few flops:
+The G cache's hit and permissions (``gc_lk_hit``, ``gc_lk_perm``) reach the
+walker at 1,888 ps with their wire, and its size and PPN (``gc_lk_size``,
+``gc_lk_ppn``) at 1,958 ps. If the answer fanned out to the held results of
+all sixteen contexts, the read queue's count, the VS-cache insert and the
+output register, placement would buffer each of those fan-outs, and in a
+layout of such a walker nine of the ten worst endpoints after global routing
+started at the answer. The walker therefore keeps the answer to a few flops:
 
 * The step builds every outcome of a G-cache lookup from its registers, and
   the answer only picks one of them.
@@ -1270,54 +1268,46 @@ now keeps the answer to a few flops:
   cycle in ``CTX_BACK``, which stands for the state that the write-back
   register records.
 * A PTE read enters the read queue through a stage register, which goes
-  straight to ``rd_*`` while the queue is empty.
-* The drop flag of the stepping context is kept in a flop beside it.
+  straight to ``rd_*`` while the queue is empty, so a read leaves in the
+  cycle after its step.
+* The drop flag of the stepping context is kept in a flop beside it, so the
+  G-cache key (``gc_lk_gpn``) does not wait for a 16-way select on
+  ``step_ctx_reg``.
 * The select stage reads the chosen context through an AND-OR over a
   one-hot select.
 
-The ports see the same values in the same cycles as before, and a walk
-takes as many cycles. Before placement, each group of endpoints has the
-worst slack below (``make sta-abt_walker`` on the tree before the change
-and on this tree).
+Before placement, each group of endpoints has the worst slack below
+(``make sta-abt_walker``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 32
+   :widths: 60 40
 
    * - Endpoints
-     - Before (ps)
-     - Now (ps)
+     - Worst slack (ps)
    * - read queue count
-     - +75.4
      - +710.8, stage register +272.0
    * - context states
-     - +104.7
      - +497.3
    * - held results of the contexts (``ctx_xlate_reg``, ``ctx_gpa_reg``)
-     - +126.6, +151.4
      - +2,004.5, write-back register +260.8
    * - output register result (``fill_xlate``, ``wd_gpa``)
-     - +132.9, +140.0
      - +982.9
    * - VS-cache insert
-     - +133.6
      - +239.3
    * - step registers
-     - +282.6
      - +348.6
    * - ``gc_lk_gpn`` output
-     - +234.4
      - +350.0
    * - all walker flops
-     - +75.4
      - +239.3
 
-The unit's worst endpoint is still ``mr_ltag`` at +45.6 ps, a feed-through
-of ``ws_ltag`` between the 453 ps input and 520 ps output budgets, which no
-walker logic touches. The walker now has 7,684 flops (7,409 before) and
-40,358 cells (41,712 before).
+The unit's worst endpoint is ``mr_ltag`` at +45.6 ps, a feed-through of
+``ws_ltag`` between the 453 ps input and 520 ps output budgets, which no
+walker logic touches. The walker has 7,684 flops and 40,358 cells in the
+same synthesis.
 
-Because the answer now reaches only a few flops, the G cache's hit and
-permissions split moved from 1,850 ps to 1,880 ps (Budgets), which gives the
-G cache's search 30 ps more. The figures above were taken with the answer
-due at 1,850 ps, so the paths from the answer have 30 ps less now.
+Because the answer reaches only a few flops, the G cache's hit and
+permissions can be due at 1,880 ps (Budgets). The figures above were taken
+with the answer due at 1,850 ps, so under the 1,880 ps split the paths from
+the G cache's answer have 30 ps less than the table shows.
