@@ -67,9 +67,9 @@ export CORE_AREA = 1.026 1.08 148.974 148.92
 export MACRO_PLACEMENT_TCL = $(ABT_ROOT)/syn/slice_macros.tcl
 endif
 
-# The walker's first layout put the active mask pins and the split report
-# on two edges of its die, 120 um of wire apart on a path that crosses the
-# unit in 490 ps, so those pins are placed together.
+# Left to the IO placer, the walker's active mask pins and its split report
+# land on opposite edges, 120 um apart on a path that crosses the unit in
+# the same cycle, so those pins are placed together.
 ifeq ($(ABT_UNIT),abt_walker)
 export IO_CONSTRAINTS = $(ABT_ROOT)/syn/walker_pins.tcl
 endif

@@ -1,6 +1,6 @@
-# Tag map pins of the retirement mask, on the edge that faces the engine
-# rt_mask passes to ltag_active in the same cycle, and the map's share of
-# that path is 117 ps, so each tag's two pins are placed side by side.
+# Tag map pins of the retirement mask, on the edge that faces the engine.
+# rt_mask passes to ltag_active in the same cycle with 217 ps of the map's
+# own, so each tag's two pins are placed side by side.
 set pins {}
 for {set tag 0} {$tag < 32} {incr tag} {
   lappend pins "rt_mask\[$tag\]" "ltag_active\[$tag\]"
