@@ -65,6 +65,10 @@ export VERILOG_DEFINES += -D ABT_NSP=8
 export DIE_AREA = 0 0 150 150
 export CORE_AREA = 1.026 1.08 148.974 148.92
 export MACRO_PLACEMENT_TCL = $(ABT_ROOT)/syn/slice_macros.tcl
+# Detailed routing costs the result path (cmp_tag to res_xlate) about 20 ps
+# against the global route's estimate, so the slice's setup repair aims
+# 40 ps above zero.
+export SETUP_SLACK_MARGIN = 40
 endif
 
 # Left to the IO placer, the walker's active mask pins and its split report
