@@ -29,19 +29,19 @@ constraints meets its part of every path that crosses it.
      - Layout
    * - ``abt_slice``
      - one slice: 16 fakeram7_128x64 macros, superpage array, pipeline
-     - 51,694
-     - reduced: 8 superpage entries (30,200 cells), macros placed by hand
+     - 52,663
+     - reduced: 8 superpage entries (30,678 cells), macros placed by hand
    * - ``abt_miss_table``
      - miss table and walk scheduler
-     - 114,890
-     - reduced: 4 IDs per core, 8 walk contexts (57,099 cells)
+     - 116,023
+     - reduced: 4 IDs per core, 8 walk contexts (56,172 cells)
    * - ``abt_walker``
      - walk contexts and step pipeline
-     - 42,271
+     - 40,358
      - full size
    * - ``abt_walk_cache_g``
      - G-stage walk cache, 64 entries
-     - 42,197
+     - 46,760
      - full size
    * - ``abt_walk_cache_vs``
      - VS-stage walk cache, 64 entries
@@ -49,7 +49,7 @@ constraints meets its part of every path that crosses it.
      - full size
    * - ``abt_ltag_map``
      - local tag map
-     - 28,624
+     - 29,131
      - full size, die set by its 2,887 pins
    * - ``abt_cmd_regs``
      - command queue, shadows, fault records
@@ -61,7 +61,7 @@ constraints meets its part of every path that crosses it.
      - full size
    * - ``abt_shootdown``
      - invalidation engine
-     - 3,685
+     - 5,352
      - full size, die set by its 2,458 pins
    * - ``abt_xbar``
      - lookup crossbar
@@ -69,24 +69,27 @@ constraints meets its part of every path that crosses it.
      - full size, die set by its 819 pins
    * - ``abt_core_port``
      - one core port
-     - 2,831
+     - 2,770
      - full size, die set by its 1,121 pins
    * - ``abt_xlink``
      - cross-cluster link
-     - 2,556
+     - 2,533
      - full size
    * - ``abt_scrubber``
      - background scrubber
-     - 613
+     - 603
      - full size
 
-Cell counts are from the flow's synthesis of each unit alone. The slice and
-the core port are instantiated eight times in the block, and the glue logic
+Cell counts are from the flow's synthesis of each unit alone, in the
+first step of ``make pnr-<unit>``. The full-size slice is counted by
+``make sta-abt_slice``, and the full-size miss table, with the 10,604 cells
+of its age matrix, by ``make synth``. The slice and the core port are
+instantiated eight times in the block, and the glue logic
 of ``abt_top`` (the result routing from the slices to the core ports, the
 miss registers between the slices and the miss table, and a few ORs)
 belongs to no unit, so it is timed only by ``make synth``.
 
-Two units do not fit at full size. At 115,000 cells the miss table needs
+Two units do not fit at full size. At 116,000 cells the miss table needs
 far more memory than the machine has (a 60,000-cell layout takes about
 18 GB), so ``syn/config.mk`` lays it out with ``ABT_NID`` at 4 and
 ``ABT_NCTX`` at 8, set as defines through ``VERILOG_DEFINES``. That keeps every

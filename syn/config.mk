@@ -45,7 +45,7 @@ export CORE_UTILIZATION ?= $(or $(ABT_UTILIZATION_$(ABT_UNIT)),40)
 endif
 export PLACE_DENSITY ?= 0.55
 
-# The full miss table (115,000 cells) does not fit this machine's memory in
+# The full miss table (116,000 cells) does not fit this machine's memory in
 # one layout, so it is laid out with four IDs per core (32 entries) and
 # eight walk contexts, which keeps its structure and halves each search.
 ifeq ($(ABT_UNIT),abt_miss_table)

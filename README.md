@@ -58,7 +58,7 @@ The register header for software is `sw/include/abt_regs.h`. The specification i
 
 ## Measured results
 
-Top-level figures come from the default build against the memory model with 150-cycle latency, with all eight cores issuing lookups unless the row says otherwise. Limits are those of the Aberlour-TLB interface specification. Every figure below was measured on this tree by the make target in its row, in one CI run (`bash .ci/run`), unless the row names a target outside CI.
+Top-level figures come from the default build against the memory model with 150-cycle latency, with all eight cores issuing lookups unless the row says otherwise. Limits are those of the Aberlour-TLB interface specification. Every figure below comes from one CI run (`bash .ci/run`) of commit 7f3cddf, whose RTL and tests are this tree's, by the make target in its row, unless the row names a target run outside CI.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -75,38 +75,37 @@ Top-level figures come from the default build against the memory model with 150-
 | Scrubber sweep with no lookup load, start to done | 130 cycles | 130 cycles | `make tb-scrub_sweep_idle` |
 | Urgent scrubber sweep, every slice taking a lookup each cycle | 258 cycles | 258 cycles | `make tb-scrub_sweep_urgent` |
 | Wait of a lookup for a freed tag, presented to accepted | | 128 to 138 cycles idle, 264 to 266 urgent | `make tb-scrub_sweep_idle`, `make tb-scrub_sweep_urgent` |
-| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles after commands that probe (VA fence, global commands by VA and by VA ranges of 4 and 8 pages, remote commands by VA, HFENCE.VVMA) and -3 to +1 after commands that retire (ASID fence, global commands by a 16-page VA range, ASID or VMID, remote commands by ASID, VMID or GPA, HFENCE.GVMA). A flush-all, global or fence, gives hits accepted from -3 to -1, and lookups accepted at 0 and +1 miss. All hits answered no later than the acknowledge (for a remote command, its L1 broadcast), none after it (each test run on its own, not in a CI run) | `make tb-hit_at_engine_start`, `make tb-hit_at_engine_start_remote`, `make tb-hit_at_engine_start_stage`, `make tb-hit_at_engine_start_global` |
+| Hits of a covered page around an engine start, lookup accepted from 3 cycles before to 3 after | none answered after the acknowledge | hits accepted from -3 to +2 cycles after commands that probe (VA fence, global commands by VA and by VA ranges of 4 and 8 pages, remote commands by VA, HFENCE.VVMA) and -3 to +1 after commands that retire (ASID fence, global commands by a 16-page VA range, ASID or VMID, remote commands by ASID, VMID or GPA, HFENCE.GVMA). A flush-all, global or fence, gives hits accepted from -3 to -1, and lookups accepted at 0 and +1 miss. All hits answered no later than the acknowledge (for a remote command, its L1 broadcast), none after it | `make tb-hit_at_engine_start`, `make tb-hit_at_engine_start_remote`, `make tb-hit_at_engine_start_stage`, `make tb-hit_at_engine_start_global` |
 | Local tag wait, all eight cores switching contexts while the scrubber is behind | 600 cycles | 355 cycles, 402 claim pairs served in claim order, none out of order | `make tb-tag_exhaustion` |
 | Local tag wait in the tag-map unit bench, under churn and with tags held past their sweep | 216 cycles in that bench | 139 cycles over 7,390 answers | `make test-ltag_map` |
 | Local tag wait with every tag held by a miss and a 2,500-cycle memory, default and `min` builds | the holder's answer plus 600 cycles | 9,639 cycles, 5 cycles after the first holding miss was answered (bound 20,344) | `make tb-tag_wait_slow_memory`, `make tb-tag_wait_slow_memory_min` |
-| Unit and top-level tests, four builds | all pass | 93 of 93 | `make ci` (`test-cov` step) |
+| Unit and top-level tests, four builds | all pass | 96 of 96 | `make ci` (`test-cov` step) |
 | QEMU cases that agree with the reference model | 5 of 5 | 5 of 5 | `make qemu` |
-| RTL line coverage, all tests | 90% | 100.0% (1,845 of 1,845) | `make coverage` |
-| RTL branch coverage, all tests | 90% | 99.6% (834 of 837) | `make coverage` |
-| Test plan cover points hit | all | 162 of 162, two excluded as unreachable | `make coverage` |
-| SymbiYosys default tasks of every job | all pass | all pass in the two-CPU run of commit c6615df (`xlink.both` the longest, 790 s). With the inbound link register `xlink.both` passes in 991 s of CPU | `make formal`, `make formal-xlink.both` |
+| RTL line coverage, all tests | 90% | 100.0% (1,918 of 1,918) | `make coverage` |
+| RTL branch coverage, all tests | 90% | 99.7% (873 of 876) | `make coverage` |
+| Test plan cover points hit | all | 195 of 195, 11 excluded as unreachable | `make coverage` |
+| SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 1,375 s) | `make formal`, `make formal-xlink.both` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
-| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 110 s CPU (82 s run on its own on this tree) | `make formal-nostale.bmc` |
-| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 6 s and 12 s CPU, each run on its own | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
-| Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in 13 tests of the four builds, each run on its own. Each of the 30 twins fired on a deliberate test bug in a copy of the tree (Aberlour-TLB verification plan, Formal properties) | `make tb-smoke`, `make tb-tag_exhaustion`, `make tb-scrub_sweep_urgent`, `make tb-flush_on_back_to_back_lookups`, `make tb-resolve_during_retire`, `make tb-random_nested`, `make tb-random_resets`, `make tb-alloc_at_fence_start`, `make tb-hit_at_engine_start`, `make tb-reset_in_traffic`, `make tb-smoke_nog`, `make tb-smoke_nolink`, `make tb-smoke_min` |
-| No-stale proof with two cores and two slices, the same property | | bounded, depth 22, 459 s CPU (non-default task `bmc2`, outside CI, not run since the lookup pipeline change) | `make formal-nostale.bmc2` |
+| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 238 s | `make formal-nostale.bmc` |
+| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 9 s and 15 s | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
+| Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in any top-level test of the four builds. Each of the 30 twins fired on a deliberate test bug in a copy of the tree (Aberlour-TLB verification plan, Formal properties) | `make ci` (`test-cov` step) |
+| No-stale proof with two cores and two slices, the same property | | not run on this tree (non-default task `bmc2`, outside CI). On an earlier tree without the lookup input register it was bounded at depth 22 in 459 s of CPU | `make formal-nostale.bmc2` |
 | Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
 | Mutants killed, proved equivalent or waived (33 rows) | all 33, at most two waived | 29 killed, 2 equivalent (eqy), 2 waived, all 33 in CI | `make mutants-ci` |
-| Whole `bash .ci/run`, clean clone, empty `HOME`, 6 CPUs | half an hour, at most 120 minutes | 2,308 s (38 minutes), 6,065 s CPU, every step passing, on commit 057186d pinned to six CPUs of an 8-CPU machine that was also running a unit layout and other builds: install 17 s, `lint-elab` 87 s (154 s CPU), `test-cov` 1,419 s (3,666 s CPU, 93 of 93 tests), `coverage-ci` 2 s, `qemu-ci` 14 s, `formal-mutants` 769 s (2,227 s CPU, `xlink.both` 768 s, 2,849 of 3,033 mutant compiles served by the cache). Later commits register the shootdown engine's masks, add start-cycle tests, and compile the nog and min models and M22's mutant row at `-Og`, which takes about 200 s of CPU off a run and changes no result (Aberlour-TLB verification plan, Compile settings) | `bash .ci/run` |
-| Whole `bash .ci/run` on 2 CPUs | at most 120 minutes | not run on this tree. On commit c6615df it took 4,922 s (82 minutes) and 9,654 s of CPU. The six-CPU run of commit 057186d took 6,065 s of CPU, and the compile settings added since take about 200 s off that, so on two CPUs a run needs at least 49 minutes, more for the tests added since | `bash .ci/run` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 2 CPUs | half an hour, at most 120 minutes | 5,134 s (86 minutes), 10,092 s of CPU, every step passing, on commit 7f3cddf pinned to two CPUs of an 8-CPU machine whose other six ran unit layouts and a synthesis: install 5 s, `lint-elab` 126 s (247 s CPU), `test-cov` 3,039 s (6,007 s CPU, 96 of 96 tests), `coverage-ci` 3 s, `qemu-ci` 23 s, `formal-mutants` 1,938 s (3,811 s CPU, `xlink.both` 1,375 s, 2,933 of 3,120 mutant compiles served by the cache) | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. On commit edb1d28, whose RTL differs from this tree's only in the miss table's context release (lowest index first there, round-robin here) and in the walker's write-back register and read stage (Aberlour-TLB implementation document, Walker timing), the run took 51 minutes (30 minutes of user CPU) on a machine that was also running four unit layouts, with a peak of 2.1 GB in the flow's steps and 3.4 GB in OpenSTA. The figures below come from that run. The changed miss table, synthesized alone at its reduced layout size and timed before placement, keeps +63.2 ps worst setup (+64.5 ps on edb1d28) at `wr_pending` (`make sta-abt_miss_table`). The changed walker, synthesized alone and timed the same way, keeps +239.3 ps at its flops (+75.4 ps before the change, at its read queue count) and +45.6 ps at the `mr_ltag` output, which passes `ws_ltag` straight through (`make sta-abt_walker`).
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The figures below come from the run of commit 3a7f8fc, whose RTL is this tree's. It took 2 hours 52 minutes (63 minutes of user CPU) with a peak of 3.5 GB, on a machine that was also running unit layouts and a CI run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cells, standard cells and macros | | 746,137 | `make synth` |
-| Flops | | 100,574 | `make synth` |
+| Cells, standard cells and macros | | 742,950 | `make synth` |
+| Flops | | 100,964 | `make synth` |
 | fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
-| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +419.2 ps, inside the walker at its read queue count | `make synth` |
+| Worst setup slack, slow corner, 400 MHz | 0 ps or more | +440.0 ps, at the block output `s_core_req_ready[3]` | `make synth` |
 | Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data, and -6.8 ps at the block output `s_core_req_ready` against its 50 ps hold | `make synth` |
 | Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (4.9 minutes, 7.5 GB) | `make gate-reset` |
 | `tb-smoke` in Verilator on the netlist | pass | pass on the commit edb1d28 netlist, 48 responses (25 hits, 23 misses), 193 reads, with each of the 24 unit modules verilated and compiled as a library of its own, in 67 minutes (31 minutes of user CPU, two library builds at a time, peak memory not measured) | `make gate-test` |
-| `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on commit db93658 with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown` and `abt_xbar`, and with each of the eight full-size slice netlists (`abt_slice` synthesized with its own `SLICE_ID`) in place of its own slice, in 12 runs of 5 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142, and their RTL has not changed since. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
+| `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on commit db93658 with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown` and `abt_xbar`, and with each of the eight full-size slice netlists (`abt_slice` synthesized with its own `SLICE_ID`) in place of its own slice, in 12 runs of 5 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142. The link, the walker, the G cache, the miss table, the tag map and the engine have changed since, and their netlists have not been run this way on this tree's RTL. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
@@ -121,12 +120,12 @@ None of the items below is a known data corruption or hang of the block.
 | open item | `make pnr` | `make pnr-check` fails. Under the constraints in which every unit output holds until 50 ps after the clock, which is what every unit input assumes, `abt_scrubber` (+99.6 ps setup at the slow corner, +8.5 ps hold at the fast corner), `abt_core_port` (+4.5 ps, +3.4 ps), `abt_pte_port` (+390.5 ps, +6.5 ps), `abt_xbar` (+18.2 ps, +32.2 ps) and `abt_xlink` (+74.9 ps, +9.0 ps) pass. `abt_shootdown` routed cleanly with +15.0 ps hold but missed its restart-mark split by 2.9 ps at the slow corner, through the decode of its state, and a second layout with the marks kept on one edge missed by 18.4 ps, so that pin constraint is not kept. `abt_ltag_map` missed setup by 13.6 ps after global routing on the feed-through from `rt_mask` to `ltag_active`, in its second attempt (a die at 25% utilization with the two pins of each tag side by side, after -238.1 ps on a 12% die), where its 117 ps share was less than the port buffers and two gates took (131 ps). Its detailed routing was stopped at 12 GB. The engine's masks now leave from a register, and the retire mask split moved from 400 ps to 300 ps, which gives the map 217 ps (`make sta-abt_shootdown` +148.0 ps at `rt_mask` before placement). Neither unit has been laid out again since. `abt_walker` (+0.3 ps), `abt_cmd_regs` (+59.5 ps) and `abt_walk_cache_vs` (+61.5 ps) had no failing path after global routing, but their detailed routing was killed when the machine ran out of memory with other layouts routing beside them. `abt_walk_cache_g` stood at -33.9 ps after global routing, on its lookup page number to `lk_perm`, and its detailed routing was stopped to leave the machine to the CI run. `abt_slice` and `abt_miss_table` were not laid out with these constraints, because each needs 11 to 15 GB in detailed routing and must run alone on a quiet machine. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
-| open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. On this tree's RTL its setup passes (+419.2 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output now holds), which `make pnr-abt_core_port` pads. |
-| open item | CI time | The whole run of commit 057186d took 101 CPU-minutes (`test-cov` 61, `formal-mutants` 37) on six CPUs, against 161 on commit c6615df, but it was not run on two CPUs, so the two-CPU time of this tree is an estimate (at least 49 minutes, with the compile settings added since). Part of the drop is M08's row, which left the table and had cost a whole model build (755 s of CPU), and part is the lighter load of the machine, which this measure does not separate out. |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 057186d the cache served 2,849 of 3,033 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles (333 s of build CPU at `-O1` in that run). Its model is now compiled at `-Og`, which took 251 s against 311 s at `-O1` when the row was run alone on commit 412038e (`make mutants-ci` with a one-row `MUTANT_TABLE`). M02's eqy proof took 584 s in that run. |
+| open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. Its setup passes (+440.0 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output holds), which `make pnr-abt_core_port` pads. |
+| open item | CI time | A whole run takes 168 CPU-minutes (`test-cov` 100, `formal-mutants` 64), so on two CPUs it takes 86 minutes, inside the 120-minute limit but well over the half hour aimed at. The 96 tests and their coverage builds take most of it, and `xlink.both` alone takes 23 minutes of one CPU. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 7f3cddf the cache served 2,933 of 3,120 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles, which are made at `-Og` to keep that row short. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs in CI cut the 1,024-cycle drain counter and prove its length in a separate task (the full drain is proved by `make formal-xlink.full`, outside CI), and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
-| verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 376 s CPU), `make formal-xlink.reset` (under 1 s), `make formal-xlink.progress` (458 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,566 s CPU, 26 minutes, 3.9 GB peak), `make formal-xlink.safety` (270 s) and `make formal-xlink.cover` (smtbmc, all five points, 45 s). The pdr time of `xlink.both` varies from run to run on one tree (991 s CPU in an earlier run). The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
+| verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 376 s CPU), `make formal-xlink.reset` (under 1 s), `make formal-xlink.progress` (458 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,566 s CPU, 26 minutes, 3.9 GB peak), `make formal-xlink.safety` (270 s) and `make formal-xlink.cover` (smtbmc, all five points, 45 s). The pdr time of `xlink.both` varies from run to run, and it took 1,375 s in the CI run of commit 7f3cddf, beside other tasks on two CPUs. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
 | verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when the retired tags that a port counts on have no holder at the end of their sweep. A tag retired while a miss holds it comes back only when that miss is answered, so with slow memory the wait follows the holder's walk (9,639 cycles with a 2,500-cycle memory and every tag held by a miss, `make tb-tag_wait_slow_memory`). The checker `a_tag_wait_limit` leaves out the cycles in which held tags leave the port short and adds a sweep for each tag retired in the cycle it is handed out. A steady stream of commands that retire a tag in each of its hand-out cycles would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. |
 | verification limit | context release order | The miss table frees one ready walk context per cycle, round-robin, so a ready context is freed within 15 cycles of waiting (`a_free_in_time`, worst wait 14 cycles in `make tb-release_under_quick_walks`). With the earlier lowest-index release, that test fails only through this assertion: its own check of the capped core's seventh miss passed on the old release too, because the old release never held all six of that core's contexts at once there. The formal miss table proof runs at two and three contexts, where both releases meet the bound. |
