@@ -609,7 +609,8 @@ run. ``make coverage`` is that pass followed by the report. ``make test`` runs
 the same tests with the same seeds on uninstrumented builds and gives the
 same verdicts, so it stays the quick check while a change is in progress.
 
-The last full run (82 runs, all passing) gave the figures below.
+The CI run of commit 7f3cddf (96 tests in 98 coverage runs, all passing)
+gives the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -631,14 +632,14 @@ The last full run (82 runs, all passing) gave the figures below.
      - 7/7
      - 4/4
    * - ``abt_ltag_map.v``
-     - 62/62
-     - 29/29
+     - 81/81
+     - 39/39
    * - ``abt_miss_age.v``
      - 8/8
      - 4/4
    * - ``abt_miss_table.v``
-     - 263/263
-     - 112/112
+     - 262/262
+     - 112/113
    * - ``abt_pte_check.v``
      - 4/4
      - 8/8
@@ -650,16 +651,16 @@ The last full run (82 runs, all passing) gave the figures below.
      - 5/5
    * - ``abt_scrubber.v``
      - 19/19
-     - 10/10
+     - 9/9
    * - ``abt_shootdown.v``
-     - 100/100
-     - 55/55
+     - 113/113
+     - 59/59
    * - ``abt_slice.v``
-     - 115/115
-     - 63/63
+     - 134/134
+     - 73/73
    * - ``abt_slice_array.v``
-     - 30/30
-     - 14/14
+     - 35/35
+     - 17/17
    * - ``abt_sram_1rw.v``
      - 6/6
      - 4/4
@@ -667,63 +668,55 @@ The last full run (82 runs, all passing) gave the figures below.
      - 47/47
      - 20/20
    * - ``abt_top.v``
-     - 10/10
-     - 2/2
+     - 28/28
+     - 8/8
    * - ``abt_walk_cache_g.v``
-     - 68/68
-     - 25/25
+     - 72/72
+     - 17/17
    * - ``abt_walk_cache_vs.v``
      - 71/71
      - 34/34
    * - ``abt_walker.v``
-     - 137/137
-     - 53/53
+     - 249/249
+     - 98/98
    * - ``abt_walker_step.v``
-     - 181/181
-     - 68/68
+     - 154/154
+     - 75/75
    * - ``abt_xbar.v``
      - 23/23
      - 4/4
    * - ``abt_xlink.v``
-     - 111/111
-     - 45/46
+     - 120/120
+     - 50/51
    * - Total
-     - 1,747/1,747 (100.0%)
-     - 792/794 (99.7%)
+     - 1,918/1,918 (100.0%)
+     - 873/876 (99.7%)
 
-Two branch arms are not covered. The saturation of ``FAULT_COUNT`` at
+Three branch arms are not covered. The saturation of ``FAULT_COUNT`` at
 0xFFFF_FFFF needs 2^32 fault responses. In ``abt_xlink``, a ``SYNC`` from the
 peer in the one cycle after the drain, before our own ``SYNC`` has been
-loaded, needs both sides to leave their drain in the same cycle.
+loaded, needs both sides to leave their drain in the same cycle. The third is
+the implicit else of ``ws_open`` in the miss table's walk start register
+(line 361), which cannot run (table below). Its exclusion names line 360, one
+line above the arm, so the report counts the arm as uncovered.
 
-All 154 reachable cover points were hit. One cover point is excluded,
-because its case cannot happen. A split flag that a walk reports in the scope
-cycle of a VS-stage command that covers it (``c_retire_split_in_scope``) never
-appears, because in that cycle the restart mask marks the walk and a marked
-walk does not hand over its result. ``split_in_scope_cycle`` and
-``split_scope_cycle_sweep`` sweep fences across that cycle and check that no
-stale piece survives.
+All 195 reachable cover points are hit, and the 11 in the table below are
+excluded. A split flag that a walk reports in the scope cycle of a VS-stage
+command that covers it (``c_retire_split_in_scope``) never appears, because
+in that cycle the restart mask marks the walk and a marked walk does not hand
+over its result. ``split_in_scope_cycle`` and ``split_scope_cycle_sweep``
+sweep fences across that cycle and check that no stale piece survives.
 
-The seven ``c_start_hit_*`` cover points were counted in the coverage pass of
-the last whole CI run, which hit every point but the excluded one. The 21
-stage and remote points are newer than that run. They were counted on
-coverage builds of the three tests, each run on its own (``make
-tb-hit_at_engine_start_remote COVERAGE=1`` and the like), which hit all but
-the four excluded below. The figures of the three tests show the swept
-lookup hitting at every offset up to the second after the start for a
-command that probes (VA fence, global and remote commands by VA, HFENCE.VVMA
-by address) and up to the first for one that retires (ASID fence, remote
-commands by ASID, VMID or GPA, HFENCE.GVMA), and held with ready low after
-that (see the exclusions below).
-
-The 21 range, context and flush-all points were counted on a coverage
-build of ``hit_at_engine_start_global`` run on its own (``make
-tb-hit_at_engine_start_global COVERAGE=1``), which hit all but the five
-excluded below. Its figures show the swept lookup hitting up to the second
-cycle after the start of the four-page and eight-page ranges, up to the
-first after the sixteen-page range and the commands by ASID and VMID, and
-held after that. After the start of a flush-all, from the queue or a fence,
-it hits when accepted in one of the three cycles before, misses when
+The other ten excluded points belong to the start-cycle sweep of the four
+``hit_at_engine_start`` tests. Their figures in the CI run show the swept
+lookup hitting at every offset up to the second cycle after the start for a
+command that probes (VA fence, global commands by VA and by ranges of four
+and eight pages, remote commands by VA, HFENCE.VVMA by address), and up to
+the first for one that retires (ASID fence, global commands by a
+sixteen-page range, ASID or VMID, remote commands by ASID, VMID or GPA,
+HFENCE.GVMA). A lookup presented later is held with ready low and misses
+after its accept. After the start of a flush-all, from the queue or a fence,
+the lookup hits when accepted in one of the three cycles before, misses when
 accepted in the start cycle or the cycle after it, and is held after that.
 
 Lines, arms and cover points that cannot be reached are excluded in
@@ -736,7 +729,7 @@ Lines, arms and cover points that cannot be reached are excluded in
    * - Excluded
      - Reason
    * - ``abt_walker.v``, default arm of the context state case
-     - The state register only ever holds the six encoded states, so the
+     - The state register only ever holds the seven encoded states, so the
        default arm never runs.
    * - ``abt_miss_table.v``, ``else if (ws_open)`` of the walk start register
      - The walker takes a walk start in every cycle out of reset, so
@@ -775,22 +768,19 @@ property is written for Yosys as an immediate assertion or a
 single-expression clocked assertion, and again as concurrent SVA in the
 checker bound into the unit, so it also runs in every top-level test.
 ``make formal`` runs the default tasks of every job in ``formal/`` side by
-side, and fails on any result other than PASS unless the README lists the
-job as a failing proof. The two-core no-stale tasks run by hand as
-``make formal-nostale.walks2`` (and ``bmc2``, ``cover2``), the tag-life
-trace as ``make formal-nostale_tags.bmc``, the other link tasks as
+side, and fails on any result other than PASS unless the README's Known
+issues list the job as a failing proof. The two-core no-stale tasks run by
+hand as ``make formal-nostale.walks2`` (and ``bmc2``, ``cover2``), the
+tag-life trace as ``make formal-nostale_tags.bmc``, the other link tasks as
 ``make formal-xlink.progress`` (and ``safety``, ``full``, ``cover``), and
-the rest with ``sby -f formal/<job>/<job>.sby <task>``. CPU times are from
-one run on a shared, loaded machine, where the default tasks took 355 s of
-CPU and six minutes in all before the ``nostale`` job. The default
-``nostale`` tasks and the ``nostale_tags`` rows were measured again on the
-present tree, each task with its own make target, on a machine with a load
-of about 20 on eight cores, and so were the ``ltag_map`` and ``shootdown``
-rows. The ``xlink`` rows are from the present tree as well, each task run
-alone with its own make target at a load of about 10, and ``full`` took
-3.9 GB of memory at its peak. The other
-``nostale`` rows are from earlier trees and have not been run since the
-lookup pipeline gained its input register.
+the rest with ``sby -f formal/<job>/<job>.sby <task>``.
+
+The times of the tasks that ``make formal`` runs are wall times from the CI
+run of commit 7f3cddf, where the tasks shared two CPUs with each other and
+with the mutant rows. The other link tasks were run outside CI on the same
+tree, each on its own with its make target, and ``full`` took 3.9 GB of
+memory at its peak. The remaining tasks were not run on this tree, and their
+rows name the commit that their result comes from.
 
 .. list-table::
    :header-rows: 1
@@ -800,7 +790,7 @@ lookup pipeline gained its input register.
      - Properties
      - Engine and kind
      - Result
-     - CPU time
+     - Time
      - Run by
    * - ``fifo`` ``prove``
      - At depths 3, 4 and 8 the count follows the handshakes with no
@@ -808,20 +798,21 @@ lookup pipeline gained its input register.
        with its own data. Nothing is accepted or offered in reset.
      - abc pdr, unbounded
      - PASS
-     - 18 s
+     - 39 s
      - ``make formal``
    * - ``ltag_map`` ``prove``, ``prove8``
      - At four tags and two ports, and at eight tags and four ports, a held
        tag is never FREE and is reused only when nothing holds it. A port
        gets only a live tag of its own key, and one port is answered per
-       cycle, never in reset. The tag states exclude each other. What the
-       ``shootdown`` proof assumes of the map: an entry changes only while
-       its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE
-       unless it is retired in that cycle, and a split flag rises only in
-       the cycle after a split report for its tag.
+       cycle, never in reset. The tag states exclude each other. A key read
+       of any tag gives the fields of its entry, and zero for a FREE tag.
+       What the ``shootdown`` proof assumes of the map: an entry changes only
+       while its tag is FREE or leaves FREE, a tag that leaves FREE is
+       ACTIVE unless it is retired in that cycle, and a split flag rises
+       only in the cycle after a split report for its tag.
      - abc pdr, unbounded
      - PASS
-     - 2 s and 44 s
+     - 3 s and 72 s
      - ``make formal``
    * - ``miss_table`` ``prove``, ``prove3``
      - Every response answers an outstanding miss of its own core and ID
@@ -834,7 +825,7 @@ lookup pipeline gained its input register.
        with a cap of 1, and at three contexts with a cap of 2.
      - smtbmc yices, k-induction of depth 3, unbounded
      - PASS
-     - 9 s
+     - 11 s and 24 s
      - ``make formal``
    * - ``pte_port`` ``full``
      - At sixteen contexts, reads go out on AR in order with at most two
@@ -843,7 +834,7 @@ lookup pipeline gained its input register.
        the error record. Nothing is accepted or offered in reset.
      - abc pdr, unbounded
      - PASS
-     - 14 s
+     - 41 s
      - ``make formal``
    * - ``shootdown`` ``prove``, ``nolink``
      - At two cores, two slices and four tags, with and without the link, one
@@ -859,7 +850,7 @@ lookup pipeline gained its input register.
        shows.
      - abc pdr, unbounded
      - PASS
-     - 25 s and 24 s
+     - 27 s and 25 s
      - ``make formal``
    * - ``xlink`` ``both``
      - Two full-size links back to back, either side reset at any time.
@@ -872,7 +863,7 @@ lookup pipeline gained its input register.
        within 32 cycles.
      - abc pdr, unbounded
      - PASS
-     - 376 s
+     - 1,375 s
      - ``make formal``
    * - ``xlink`` ``reset``
      - One link of each build with free inputs. Every ready and valid output
@@ -880,7 +871,7 @@ lookup pipeline gained its input register.
        in it every inbound flit is taken and nothing is sent or started.
      - abc pdr, unbounded
      - PASS
-     - under 1 s
+     - 2 s
      - ``make formal``
    * - ``nostale`` ``walks``
      - At one core, one slice, two local tags and one walk context, with the
@@ -892,7 +883,7 @@ lookup pipeline gained its input register.
        come at any time.
      - abc pdr, unbounded
      - PASS
-     - 87 s
+     - 71 s
      - ``make formal``
    * - ``nostale`` ``bmc``
      - The ``walks`` property, no miss-table answer with such data from the
@@ -901,7 +892,7 @@ lookup pipeline gained its input register.
        one reset
      - abc bmc3, bounded, depth 26
      - PASS
-     - 82 s
+     - 238 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
@@ -910,7 +901,7 @@ lookup pipeline gained its input register.
        completion
      - smtbmc boolector, depth 20
      - PASS
-     - 67 s
+     - 73 s
      - ``make formal``
    * - ``nostale_tags`` ``prove``, ``prove2``
      - With the sizes of ``walks`` and of ``walks2``, the one-entry miss
@@ -926,31 +917,31 @@ lookup pipeline gained its input register.
        flush always retires.
      - smtbmc yices, 3-step induction, unbounded
      - PASS
-     - 6 s and 12 s
+     - 9 s and 15 s
      - ``make formal``
    * - ``fifo``, ``miss_table``, ``pte_port``, ``shootdown`` ``cover``
      - Each job reaches its corner cases (listed in its ``.sby`` file).
      - smtbmc, depth 12 to 24
      - PASS
-     - 4 s
+     - 2 to 12 s
      - ``make formal``
    * - ``xlink`` ``progress``
      - As ``both``, with side 0 reset only at the start
      - abc pdr, unbounded
      - PASS
-     - 458 s
+     - 465 s
      - ``make formal-xlink.progress``
    * - ``xlink`` ``safety``
      - As ``progress`` without the two bounds and their helpers
      - abc pdr, unbounded
      - PASS
-     - 270 s
+     - 272 s
      - ``make formal-xlink.safety``
    * - ``xlink`` ``full``
      - As ``progress``, with the real 1,024-cycle drain instead of the cut
      - abc pdr, unbounded
      - PASS
-     - 1,566 s
+     - 1,575 s
      - ``make formal-xlink.full``
    * - ``xlink`` ``cover``
      - Four commands outstanding each way, an acknowledge after a full pass
@@ -959,25 +950,26 @@ lookup pipeline gained its input register.
        sender and then applied
      - smtbmc yices, depth 80
      - PASS
-     - 45 s
+     - 46 s
      - ``make formal-xlink.cover``
    * - ``ltag_map`` ``bmc``
      - The ``prove`` properties at the full 32 tags and eight ports
      - smtbmc boolector, bounded, depth 10
-     - PASS
+     - PASS on commit 4118c94, not run on this tree
      - 224 s
      - by hand
    * - ``pte_port`` ``small``
      - The ``full`` properties at four contexts
      - abc pdr, unbounded
-     - PASS
+     - PASS on commit bf65e42, not run on this tree
      - 1 s
      - by hand
    * - ``nostale`` ``answers``
      - The ``walks`` property and no miss-table answer with data read before
        the scope cycle, reset at any time
      - abc pdr, unbounded
-     - not closed (the ``walks`` part proved)
+     - not closed on commit 2263d4e (the ``walks`` part proved), not run on
+       this tree
      - stopped after 43 min
      - by hand
    * - ``nostale`` ``responses``
@@ -988,21 +980,22 @@ lookup pipeline gained its input register.
        is not FREE, a marked entry or queued fill is covered under its tag's
        present key, and after completion no marked entry has an active tag.
      - abc pdr, unbounded
-     - not closed (the holder and queue invariants and the first two
-       superpage invariants proved, the way invariants, the superpage
-       completion invariant and the response property open)
+     - not closed on commit 2263d4e (the holder and queue invariants and
+       the first two superpage invariants proved, the way invariants, the
+       superpage completion invariant and the response property open), not
+       run on this tree
      - stopped after 47 min
      - by hand
    * - ``nostale`` ``walks2``
      - The ``walks`` property at two cores and two slices
      - abc pdr, unbounded
-     - not closed
+     - not closed on commit 5debb45, not run on this tree
      - stopped after 30 min
      - by hand
    * - ``nostale`` ``bmc2``
      - The ``bmc`` properties at two cores and two slices
      - abc bmc3, bounded, depth 22
-     - PASS
+     - PASS on commit 5debb45, not run on this tree
      - 459 s
      - by hand
    * - ``nostale`` ``cover2``
@@ -1013,15 +1006,15 @@ lookup pipeline gained its input register.
        inside the scope of a fence of core 0 (step 11), and a hit of core 0
        in slice 1 after a fence of core 1 (step 15)
      - smtbmc boolector, depth 24
-     - PASS
+     - PASS on commit 5debb45, not run on this tree
      - 714 s
      - by hand
    * - ``nostale_tags`` ``bmc``
      - The ``prove`` invariants from one reset, which gives a trace where
        the induction fails
      - abc bmc3, bounded, depth 24
-     - PASS
-     - 8 s
+     - PASS on commit 4118c94, not run on this tree
+     -
      - ``make formal-nostale_tags.bmc``
 
 The pair tasks of the link cut the RTL's 1,024-cycle drain counter, and the
@@ -1075,9 +1068,10 @@ the three properties for every command of every top-level test.
 
 The ``bmc`` task is a bounded result, to depth 26 from one reset. The depth
 follows from how long the stale cases of the reduced build take, which we read
-from the counterexamples of three planted faults (below). A stale hit needs a
-tag, a stale fill under it, a command that covers it and a lookup answered
-after the completion. With the shortest schedule these steps are:
+from the counterexamples of three planted faults (below, run on copies of
+commit 4118c94). A stale hit needs a tag, a stale fill under it, a command
+that covers it and a lookup answered after the completion. With the
+shortest schedule these steps are:
 
 .. list-table::
    :header-rows: 1
@@ -1111,17 +1105,19 @@ holds it with three cycles to spare. A bounded result says nothing about stale
 cases that need more steps than these, for example behind a full fill queue or
 a walk restarted several times. The case with reuse adds the sweep of the
 reduced set count, the free and a new resolve, and at depth 30 or more it is
-more than a CI run can afford, because the CPU time of abc bmc3 grows steeply
-with depth (82 s at depth 26, and 814 s for the sweep fault to fail at step
-29 on an earlier tree). That case is instead closed unbounded by ``nostale_tags``, which proves
-that no entry, fill or holder keeps a tag that is FREE, so a way cannot
-outlive its tag's sweep into a new context.
+more than a CI run can afford, because the time of abc bmc3 grows steeply
+with depth. The whole task takes 238 s at depth 26 in the CI run, while the
+sweep fault below needed 814 s of CPU to fail at step 29 of a depth-30 run
+on a copy of commit f720a84, not of this tree. That case is instead closed
+unbounded by ``nostale_tags``, which proves that no entry, fill or holder
+keeps a tag that is FREE, so a way cannot outlive its tag's sweep into a new
+context.
 
-These planted faults are deliberate test bugs. Each is applied to a copy of
-the tree, never to the product, and run against the no-stale tasks of that
-copy with ``make formal-nostale.bmc``, ``make formal-nostale_tags.prove``,
+These planted faults are deliberate test bugs. Each was applied to a copy of
+commit 4118c94, never to the product, and run against the no-stale tasks of
+that copy with ``make formal-nostale.bmc``, ``make formal-nostale_tags.prove``,
 ``make formal-nostale_tags.prove2`` and ``make formal-nostale_tags.bmc``.
-CPU times are in parentheses.
+They were not run on copies of this tree. CPU times are in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -1144,8 +1140,8 @@ CPU times are in parentheses.
    * - A sweep never clears a way
      - ``abt_slice.v``: the scrub arm of ``clear_ways``
        (``look_valid & in_mask``) becomes ``{NWAY{1'b0}}``
-     - passes at depth 26 (115 s), and an earlier tree failed at step 29
-       of a depth-30 run (814 s)
+     - passes at depth 26 (115 s). A depth-30 run on a copy of commit
+       f720a84 fails at step 29 (814 s).
      - ``prove`` and ``prove2`` fail in the induction step (7 s and 11 s),
        and ``bmc`` fails at step 21 (11 s). ``prove`` and ``bmc`` stop on
        the invariant that no set below the scrub count holds a way of the
@@ -1156,23 +1152,25 @@ The first two faults leave the life of a tag as it was, so ``nostale_tags``
 passes on them, as it should. They are caught by ``nostale`` ``bmc``, and
 the third by ``nostale_tags``, so each fault fails one default task.
 
-The ``bmc2`` task unrolls about 1.7 times the logic of ``bmc`` per step,
-and the steps after 20 are where the solver spends its time. In ten minutes
-of CPU abc bmc3 finishes step 21 (depth 22) but not step 22, and in five
-minutes it finishes step 20. The planted faults fail it at the same steps as at one core, 17 for
-the engine that never retires and 21 for the probes that never clear a way,
-so depth 22 holds both, with no cycle to spare for the probe. With the sweep
-that never clears it finds nothing to depth 22. At 459 s of CPU the task is
-more than a CI run affords, so it is run by hand with ``walks2`` and
-``cover2``, and the default ``bmc`` task covers the pipeline depth at one
-core.
+The two-core figures are from commit 5debb45, not from this tree. There the
+``bmc2`` task unrolled about 1.7 times the logic of ``bmc`` per step, and
+the steps after 20 were where the solver spent its time. In ten minutes of
+CPU abc bmc3 finished step 21 (depth 22) but not step 22. The planted faults
+failed it at steps 17 (the engine that never retires) and 21 (the probe that
+never clears a way), the same steps as ``bmc`` at one core on that commit,
+and the sweep that never clears showed nothing to depth 22. On copies of
+commit 4118c94 the probe fault fails ``bmc`` at step 23, one past depth 22,
+so whether ``bmc2`` holds the probe case on this tree is not known. At
+459 s of CPU the task is more than a CI run affords, so it is run by hand
+with ``walks2`` and ``cover2``, and the default ``bmc`` task covers the
+pipeline depth at one core.
 
-The ``walks2`` task did not close in 30 minutes of CPU, so the walk property
-is proved unbounded at one core and one slice only, and at two cores and two
-slices it is checked to depth 22 by ``bmc2``.
+``walks2`` did not close in 30 minutes of CPU on commit 5debb45, so the walk
+property is proved unbounded at one core and one slice only, and at two
+cores and two slices it is checked only by ``bmc2``.
 
-The ``answers`` and ``responses`` rows come from a harness whose scrubber
-grant was left free, and they have not been run since it was connected.
+The ``answers`` and ``responses`` figures are from commit 2263d4e, whose
+harness left the scrubber grant free.
 
 The ``nostale_tags`` job runs the same harness with the helper invariants of
 the tag life switched on and the response properties off. It replaces the miss
@@ -1191,7 +1189,7 @@ A flush-all credits the tags it cleared in the cycle it completes
 (``flush_swept``). A tag in the mask of a running sweep waits for that sweep
 instead, and a tag that the flush credits is kept out of a sweep that starts
 in the same cycle, so no tag is freed while a sweep still holds it in its
-mask. An earlier tree missed the second case, and ``nostale_tags`` found it.
+mask.
 
 Every property proved in a unit job has a twin in the checker bound into
 that unit in ``dv/sva``. The tag-life invariants of ``nostale_tags`` span
@@ -1205,13 +1203,13 @@ what the ``shootdown`` proof takes from the map (``a_entry_kept``,
 handed out in the cycle before a start (``a_scope_fresh``).
 
 The bugs below are deliberate test bugs. All of them were planted in one copy
-of the tree, each behind a plusarg of its own in that copy only, and the
-copy's default build was run once per bug with the test in its row. The
-testbench stops on the first assertion that fires. In every run the twin of
-its row fired, in some runs in the same cycle as other assertions. A first
-bug for ``a_scrub_busy``, a sweep that ends with its last scrub still in the
-slice, was stopped a cycle earlier by the scrubber checker, so the table
-gives a second one. The product has no such switch.
+of commit 4118c94, not of this tree, each behind a plusarg of its own in that
+copy only, and the copy's default build was run once per bug with the test
+in its row. The testbench stops on the first assertion that fires. In every
+run the twin of its row fired, in some runs in the same cycle as other
+assertions. The bug for ``a_scrub_busy`` starts a scrub with no grant,
+because a sweep that ends with its last scrub still in the slice trips the
+scrubber checker a cycle before the twin. The product has no such switch.
 
 .. list-table::
    :header-rows: 1
@@ -1403,9 +1401,10 @@ Mutants
 -------
 
 One-line RTL faults are drawn with shuf across the units, half of them in
-control logic. The table holds 33 rows: the first draw of 30, four added by a
-later draw, less one whose line is gone. A script applies each fault from a fixed list of
-operators to a copy of the RTL and runs the test that is meant to catch it.
+control logic. The table holds 33 rows, 30 from the first draw and four from
+a later one, less one whose line is gone. A script applies each fault from a
+fixed list of operators to a copy of the RTL and runs the test that is meant
+to catch it.
 The table of old text, new text and catching test is committed before any
 run. A row leaves the table only if it does not build or its line is gone,
 and later draws only add rows. A surviving mutant gets a new test or is
@@ -1422,12 +1421,18 @@ row, and the testbench's cycle watchdog ends a hung run with ``TEST FAIL``.
 A build error, a time-out or a run without a verdict is never a kill and
 fails the step.
 
+In the CI run of commit 7f3cddf, 29 rows are killed, M02 and M24 are proved
+equivalent with eqy, and M13 and M34 are waived. The compiler cache serves
+2,933 of the 3,120 mutant compiles.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
 These planted faults are deliberate test bugs. Each was applied by hand to a
 copy of the tree, never to the product, to show that a new check fires, and
-each copy was built and run with the tests named below.
+each copy was built and run with the tests named below. The copies are of
+commits 54100bc and 3a3daee (the slice and core port rows) and 5636e41 (the
+tag map rows), not of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1448,9 +1453,8 @@ each copy was built and run with the tests named below.
        the probe-behind-fill phase the bench sees the maintenance request
        in the fill's read cycle and the planned lookup or scrub is left
        without its slot. The grant does not start the probe early in this
-       copy, so nothing is left stale, and ``tb-probe_behind_fill`` ends
-       as on the product (Known issues), with every lookup accepted after
-       a fence response returning the new page.
+       copy, so nothing is left stale, and in ``tb-probe_behind_fill``
+       every lookup accepted after a fence response returns the new page.
    * - The core port holds a lookup off when one slot in flight is owned
        and a walk or fence answer waits
      - ``abt_core_port.v``: ``wire stall = rsp_wait && s1_valid_reg &&
@@ -1530,186 +1534,110 @@ A step stops at its own limit or at the end of the run's budget of
 ``.ci/run``, before the installs, so a hang in any step fails that step and
 the run still ends inside the 120 minutes that CI allows. A step that finds
 no time left fails without starting. Whatever is left of a stopped step's
-session is killed. Each limit is at least half again its step's expected
-time on two CPUs, and the limits need not add up to the budget. The last
-whole two-CPU run (commit c6615df, below) took 82 minutes and 161
-CPU-minutes. The last whole run, on six CPUs of commit 057186d, took
-101 CPU-minutes (README, results), and the compile settings below take
-about 3 CPU-minutes off that. If a two-CPU run of this tree takes the same
-CPU time, it will take about 50 minutes. That estimate has not been checked
-by a whole run.
+session is killed. The limits need not add up to the budget.
 
 Formal and the mutants share a step because the longest proof
-(``xlink.both``, 8 to 21 CPU-minutes) runs on one CPU, and the mutant builds
-use the other meanwhile.
+(``xlink.both``) runs on one CPU, and the mutant builds use the other
+meanwhile. Within each step the longest jobs start first, so that none of
+them is left running alone at the end: ``xlink.both`` among the formal
+tasks, the eight longest tests (table below), and the mutant rows M22, M23
+and M14. M22 misses the compiler cache on its model's files, and M23 and
+M14 have the longest kill runs.
 
-Two whole runs were timed, each in a clean clone. The first ran with an
-empty ``HOME`` on all eight CPUs of a machine, on an earlier tree, and its
-install step found every package in place. The second ran on commit bba1acd, pinned
-to two CPUs of an 8-CPU machine while other jobs ran on the other six. Its
-parent process ended without a message while ``test-cov`` ran, and that step
-ran on to its end in its own session. The last three steps were then run by
-``make ci`` with ``CI_STEPS`` set to them, in the same clone, on the same two
-CPUs and from the data of that ``test-cov``. Because ``test-cov`` did not
-print its own CPU time, the table gives the sum of the build and run times
-that it printed.
+No model is built twice in one run, no test or formal task is listed twice,
+and the formal tasks run only in ``formal-mutants``. A mutant copy
+verilates its model again, and the QEMU cross-check builds a small model of
+its own.
+
+Figures of the CI run
+~~~~~~~~~~~~~~~~~~~~~
+
+``bash .ci/run`` was run on a clean clone of commit 7f3cddf with an empty
+``HOME``, pinned to two CPUs of an 8-CPU machine whose other six CPUs ran
+unit layouts and a synthesis. It passed in 5,134 s (86 minutes) with
+10,092 s of CPU, well over the half-hour aim and inside the budget.
+``test-cov`` has the least margin, 51 of its 70 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 30 20 20 30
 
    * - Step
-     - 8 CPUs, wall (s)
-     - 8 CPUs, CPU (s)
-     - 2 CPUs, wall (s)
-     - 2 CPUs, CPU (s)
-   * - install
-     -
-     -
-     - 16
-     -
-   * - ``lint-elab``
-     - 110
-     - 292
-     - 156
-     - 294
-   * - ``test-cov``
-     - 972
-     - 6,298
-     - 3,105
-     - 5,449
-   * - ``coverage-ci``
-     - 4
-     - 4
-     - 4
-     - 4
-   * - ``qemu-ci``
-     - 39
-     - 40
-     - 30
-     - 31
-   * - ``formal-mutants``
-     - 872
-     - 3,862
-     - 3,600 (limit)
-     - not counted
-   * - whole run
-     - 2,001
-     - 10,496
-     - 6,911
-     - 5,778 without ``formal-mutants``
-
-On eight CPUs the run took 33 minutes, a little over the half-hour aim. On
-two CPUs every step up to ``qemu-ci`` passed, and ``formal-mutants`` reached
-its 60-minute limit. Its proofs had all passed after 23 minutes
-(``xlink.both`` alone took 1,255 s), and 18 of the 30 mutant rows had
-finished. The first two top-level rows missed the compiler cache on every
-file and took 27 minutes each, because ccache did not store the precompiled
-header. The Makefile now sets the ccache sloppiness that stores it, and a
-two-CPU run with that setting has not been made. The failed run took
-115 minutes in all, inside the 120-minute limit because the stopped step was
-cut at its own limit.
-
-A third whole run was made on commit c6615df, with the whole-run budget and
-the grouped class files, in a clean clone with an empty ``HOME``, pinned to
-two CPUs of the 8-CPU machine while a synthesis, layouts and other builds
-ran on the other six (other processes were moved off the two CPUs every 15 s). It
-took 4,922 s (82 minutes) and 9,654 s of CPU, inside the budget.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Step on 2 CPUs, commit c6615df
      - Wall (s)
      - CPU (s)
+     - Result
    * - install
-     - 9
+     - 5
      -
+     - pass
    * - ``lint-elab``
-     - 141
-     - 278
+     - 126
+     - 247
+     - pass
    * - ``test-cov``
-     - 2,740
-     - 5,397
+     - 3,039
+     - 6,007
+     - 96 of 96 tests pass
    * - ``coverage-ci``
+     - 3
      - 4
-     - 4
+     - pass
    * - ``qemu-ci``
-     - 29
-     - 30
+     - 23
+     - 23
+     - 5 of 5 cases pass
    * - ``formal-mutants``
-     - 1,999
-     - 3,945
+     - 1,938
+     - 3,811
+     - every default task passes, 29 rows killed, 2 equivalent, 2 waived
    * - whole run
-     - 4,922
-     - 9,654
+     - 5,134
+     - 10,092
+     - pass
 
-Every step passed but ``coverage-ci``, which failed on two slips of that
-tree, since mended: a coverage exclusion named the line where its cover
-point stood before new points were added above it, and the two
-probe-behind-fill points were not reached because ``tb-probe_behind_fill``
-stopped on the reference model's plausibility check. The mutant step killed
-27 rows, proved one equivalent and skipped the two waived rows, and the
-compiler cache served 2,649 of its 2,940 compiles. Each top-level coverage
-build took about 715 s of CPU.
-
-The build of a top-level coverage model is most of ``test-cov``. On commit
-db93658 we verilated and compiled the default model by hand, with the
-settings of ``make COVERAGE=1``, pinned to two CPUs of the 8-CPU machine
-while a synthesis, a layout and other jobs ran on it. Verilator took 42 s of
-CPU and wrote 80.7 MB of C++ in 219 files, about what it wrote on commit
-10a2853 (79.1 MB), so the model itself has not grown. The C++ compile
-(``make -j2``, without ccache) took these CPU times:
+The CPU of that run goes as follows. The test runs are the rest of
+``test-cov`` after its builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 16 34
+   :widths: 60 20 20
 
-   * - Compile of the default coverage model
+   * - Part of the run
      - CPU (s)
-     - Note
-   * - one file per split (``--output-groups 0``)
-     - 910
-     - the previous setting
-   * - the same through a cold ccache
-     - 922
-     - the cache costs about 1%
-   * - ``--output-groups 24``
-     - 755
-     - the setting now in use
-   * - ``--output-groups 16``
-     - 668
-     - joins splits of the RTL too
-   * - everything at ``-O0``
-     - 612
-     - ``tb-smoke`` runs 4 times slower
+     - Share
+   * - ``lint-elab``
+     - 247
+     - 2%
+   * - Four top-level coverage builds, Verilator included (default 707,
+       nolink 693, nog 518, min 509)
+     - 2,427
+     - 24%
+   * - Five unit bench builds
+     - 458
+     - 5%
+   * - The 96 test runs, and make's own work in that step
+     - 3,122
+     - 31%
+   * - ``coverage-ci`` and ``qemu-ci``
+     - 27
+     -
+   * - Mutant row builds (M22 492, the 17 other top-level rows 50 to 64
+       each, the 11 unit rows 13 to 40 each)
+     - 1,679
+     - 17%
+   * - Mutant kill runs
+     - 344
+     - 3%
+   * - The rest of ``formal-mutants``: the formal tasks (``xlink.both``
+       1,375 s of wall time), the eqy proofs of M02 (748 s of wall time)
+       and M24, and the mutant copies
+     - 1,788
+     - 18%
+   * - whole run
+     - 10,092
+     -
 
-Every compile loads the 128 MB precompiled header, which costs 0.5 to 0.9 s
-of CPU, and 149 of the 219 files hold testbench classes of a few kilobytes.
-At 24 groups Verilator joins the slow-path class files into four groups and
-leaves every split of the RTL in a file of its own, so a mutant still
-misses the cache only on the splits that hold its line (two files for M03,
-one for M14). The fast-path class files stay one to a file. On commit
-412038e they are 52 of the default model's 129 compiles, and a small one
-takes 0.8 s of CPU, most of it in loading the header. Verilator joins
-groups in file order, and the class files come after the RTL splits, so no
-group count joins them without joining RTL splits too. At 16 groups it
-joins RTL splits in twos and threes, and every mutant row would then
-recompile whole groups. ``tb-smoke`` gives the same coverage data, byte for byte, from the models built at 0 and 24
-groups. Built through ``make`` at 24 groups with a cold ccache, the default
-coverage model took 774 s of CPU with Verilator. From that cache,
-``make mutants-ci`` with ``MUTANT_FILTER`` set to the core port and PTE port
-rows built M14 in 64 s and M31 in 67 s of CPU, with 245 of their 250
-compiles served, and both were killed. The walker bench's own ``-O1`` for
-every C++ file cost 4% of its build (100 s against 96 s), within the noise
-of these runs, and it was left as it is. On commit edb1d28 both walker
-builds took 90 s of CPU with it and 94 s without it.
-
-The longest tests were run by hand on the default coverage model, with the
-arguments of their ``make tb-<name>`` targets, two at a time on the same two
-CPUs and under the same load.
-Together these twelve took 1,303 s of CPU, and each passed.
+The eight longest tests, which start first:
 
 .. list-table::
    :header-rows: 1
@@ -1718,225 +1646,78 @@ Together these twelve took 1,303 s of CPU, and each passed.
    * - Test
      - CPU (s)
    * - ``tb-random_remote_resets``
-     - 282
+     - 335
    * - ``tb-reset_in_traffic``
-     - 155
-   * - ``tb-random_resets``
-     - 131
-   * - ``tb-shootdown_bound_full_load``
-     - 126
+     - 192
    * - ``tb-random_nested_s2``
-     - 122
-   * - ``tb-reset_one_cycle``
-     - 108
+     - 162
+   * - ``tb-shootdown_bound_full_load``
+     - 150
+   * - ``tb-random_resets``
+     - 147
    * - ``tb-random_nested_s3``
-     - 98
-   * - ``tb-random_nested``
-     - 94
-   * - ``tb-hit_latency``
-     - 72
-   * - ``tb-global_under_load``
-     - 45
-   * - ``tb-random_single``
-     - 40
-   * - ``tb-random_single_s2``
-     - 30
+     - 143
+   * - ``tb-shootdown_bound_nolink``
+     - 139
+   * - ``tb-reset_one_cycle``
+     - 134
 
-``tb-random_remote_resets`` is the newest and the longest, so it now starts
-first, and does not run alone at the end of the step.
+The longest kill run is M23's, 236 s of CPU, because the mutant hangs every
+register access and only the 400,000-cycle watchdog ends the test. The
+interface specification sets no bound on a register access that a shorter
+check could use.
 
 Compile settings
 ~~~~~~~~~~~~~~~~
 
-The default and nolink coverage models are compiled with their fast-path
-C++ at ``-O1`` and their slow-path C++ (Verilator's ``__Slow`` files, which
-run once) at gcc's default ``-O0``. The nog and min models are compiled at
-``-Og``, because their eight tests take about 30 s of CPU together, while
-each of their builds costs as much as the default model's.
+These settings cut the CPU of a run and change no result:
 
-A mutant copy whose generated headers differ from those of the coverage
-build is also compiled at ``-Og`` (``VL_CACHE_FROM`` in ``dv/tb/top.mk``).
-Such a mutant changes the precompiled header that every model file
-includes, so ccache serves none of the model's compiles and the row pays
-for a whole build. M22 is such a row, and in the last whole run it was the
-only top-level row that missed the cache in this way. A row whose headers
-match keeps ``-O1`` and the cache.
+- Verilator writes each model with ``--output-groups 24``. Every compile
+  loads the precompiled header, which costs about a second of CPU, so the
+  small slow-path class files of the testbench are joined into a few
+  groups. At 24 groups every split of the RTL still has a file of its own,
+  so a mutant misses the compiler cache only on the splits that hold its
+  line. Verilator joins groups in file order, and the class files come
+  after the RTL splits, so a smaller count would join RTL splits too.
+- ccache runs with the sloppiness ``pch_defines,time_macros``. Without it
+  ccache does not store the precompiled header, and no mutant compile that
+  includes it is served.
+- The default and nolink models compile their fast-path C++ at ``-O1`` and
+  their slow-path C++ (Verilator's ``__Slow`` files, which run once) at
+  gcc's default ``-O0``.
+- The nog and min models compile at ``-Og``. Their eight tests take 86 s of
+  CPU together, while each of their builds costs nearly as much as the
+  default model's.
+- A mutant copy whose generated headers differ from those of the coverage
+  build is also compiled at ``-Og`` (``VL_CACHE_FROM`` in
+  ``dv/tb/top.mk``). Such a mutant changes the precompiled header that
+  every model file includes, so ccache serves none of the model's compiles
+  and the row pays for a whole build. In the CI run M22 is the only such
+  row. A row whose headers match keeps ``-O1`` and the cache.
 
-The optimization level changes no result. We built commit 412038e with
-and without these settings on the shared 8-CPU machine, while layouts and
-other builds ran on it (load average 8 to 16). Each nog or min model was built
-from clean without a compiler cache (``CCACHE_DISABLE=1``), the ``-O1`` and
-``-Og`` builds side by side with one job each, so that both saw the same
-load. The eight tests ran through the test runner two at a time, with the
-seeds of their targets. The mutant rows ran through the runner with a
-one-row ``MUTANT_TABLE``, one after another, each from the same cache of a
-coverage build of the default model.
+The levels were chosen from measurements of older commits, not of this
+tree. On commit 412038e the nog and min models took 259 and 270 s of CPU to
+build at ``-Og``, against 342 and 337 s at ``-O1``. Their eight tests took
+36.8 s against 29.0 s, and each wrote the same log and, byte for byte, the
+same coverage data both ways. M22 was killed at both levels by
+``tb-walk_slot_starvation`` with the same log.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 14 14 38
-
-   * - Build or run
-     - ``-O1`` CPU (s)
-     - ``-Og`` CPU (s)
-     - Measured with
-   * - nog model, Verilator included
-     - 342
-     - 259
-     - ``make tb-bin-nog`` with ``COVERAGE=1``
-   * - min model, Verilator included
-     - 337
-     - 270
-     - ``make tb-bin-min`` with ``COVERAGE=1``
-   * - the eight nog and min tests
-     - 29.0
-     - 36.8
-     - ``make tb-<name>`` with ``COVERAGE=1``
-   * - M22 row, build
-     - 311
-     - 251
-     - ``make mutants-ci``
-   * - M22 row, kill run
-     - 0.5
-     - 0.6
-     - ``make mutants-ci``
-
-Each of the eight tests passed both ways and wrote the same log and, byte
-for byte, the same coverage data file. M22 was killed both ways by
-``tb-walk_slot_starvation`` with the same log, in which
-``a_response_own_vpn`` and ``a_response_key`` of core 3 fire in cycle
-6,715,000. The cache served 7 of the M22 copy's 129 compiles at ``-O1``
-(the Verilator run-time library and the DPI file) and 6 at ``-Og``. M03,
-whose headers match, was built at ``-O1`` from the same cache in 35 s of
-CPU with 127 of its 129 compiles served, and was killed. Built one after
-another with two jobs each, the nog and min models took 379 and 375 s at
-``-O1`` and 268 and 293 s at ``-Og``. Together the settings take about
-200 s of CPU off a CI run, about 3% of it.
-
-The settings that were not taken were measured on commit edb1d28, on the
-same machine, under a load that varied so much that one build took from
-326 s to 510 s of CPU at different hours. So a setting is compared with a
-build or run that was started beside it, except where the table says that
-they ran one after another. Each model was verilated with the Verilator
-command of its ``make COVERAGE=1`` target and compiled with the generated
-makefile (``make -j1``, no compiler cache), with the ``OPT_FAST``,
-``OPT_SLOW`` or ``OPT_GLOBAL`` of the setting. The tests ran with the
-arguments of their ``make tb-<name>`` targets.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - Setting
-     - CPU (s)
-     - Outcome
-   * - nog model at ``-O0`` instead of ``-Og``
-     - build 243 against 293, ``tb-random_short_nog`` 51 against 12.5
-     - not taken
-   * - default model, ``-Og`` instead of ``-O1``
-     - ``tb-random_remote_resets`` 230 against 187,
-       ``tb-shootdown_bound_full_load`` 123 against 96,
-       ``tb-reset_in_traffic`` 141 against 116
-     - not taken, the tests of the default and nolink models grow by more
-       than their builds shrink
-   * - ``-O1`` with ``-fno-ipa-modref``, and with ``-fno-tree-dse`` too
-     - build 366 and 379 against 334 at ``-O1``, one after another
-     - no gain
-   * - slow-path C++ at ``-O1`` or ``-Os``
-     - the coverage set-up file alone ran past 1,750 s, against 16 s at
-       ``-O0``
-     - kept at ``-O0``
-   * - Verilator's run-time library at ``-O2`` instead of ``-Os``
-     - ``tb-shootdown_bound_full_load`` 94 against 96 and 100,
-       ``tb-random_single`` 28.0 against 27.6 and 27.7
-     - no gain
-   * - ``--output-groups 8``
-     - build 385 against 326 at 24 groups, one after another
-     - not taken, gcc's time grows faster than the size of a file
-   * - clang 14 instead of gcc 12, per file, one after another
-     - RTL splits 3.3 to 5.8 against 6.5 to 7.6, the largest class file 32
-       against 11, the coverage set-up file 41 against 17
-     - not taken, and ``.ci/run`` does not install clang
-   * - ``--no-decoration``
-     - Verilator 26.5 against 27.5
-     - no gain
-
-The nolink model was left at ``-O1``, because its nine tests take 188 s of
-CPU and would grow by about 47 s at ``-Og``, against about 80 s saved in its
-build. The unit benches were left as they are: at ``-Og`` their five builds
-took 242 s against 281 s, but ``test-walker`` ran 16.1 s against 12.4 s, and
-it is also the kill test of the walker's mutant rows. A mutant row is not
-built at ``-O0`` either, because a long kill run (the watchdog kill of M23
-takes 130 s at ``-O1``) could grow fivefold.
-
-For ``xlink.both``, the longest proof, we ran ABC on the AIG that sby writes
-for the task, with the task's ``pdr -v -l`` and with other preparations of
-the same model, three at a time. Every variant proved the property, and
-none was faster than the task as it stands: ``pdr`` alone took 349 s and,
-in another run, 512 s, ``scorr`` before it 623 s, ``dc2; scorr; dc2``
-before it 480 s, ``fold -s`` 524 s and ``pdr`` without the anytime schedule
-639 s. The task was left as it is.
-
-The six-CPU run of commit 057186d shows where the CPU of a run goes. Its
-log gives the CPU time of each step, each build and each mutant row, and
-the test runs are the rest of ``test-cov``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20 20
-
-   * - Part of the run on commit 057186d
-     - CPU (s)
-     - Share
-   * - ``lint-elab``
-     - 154
-     - 3%
-   * - Four top-level coverage builds at ``-O1``, Verilator included
-     - 1,576
-     - 26%
-   * - Five unit bench builds
-     - 308
-     - 5%
-   * - The 93 test runs, and make's own work in that step
-     - 1,782
-     - 29%
-   * - ``coverage-ci`` and ``qemu-ci``
-     - 18
-     -
-   * - Mutant row builds (M22 333, the 17 other top-level rows 31 to 40
-       each, the 11 unit rows 8 to 24 each)
-     - 1,052
-     - 17%
-   * - Mutant kill runs
-     - 181
-     - 3%
-   * - The rest of ``formal-mutants``: the formal tasks, the eqy proofs
-       of M02 and M24 (``xlink.both`` took 768 s and M02 584 s of wall
-       time) and the mutant copies
-     - 994
-     - 16%
-   * - whole run
-     - 6,065
-     -
-
-On commit 412038e, with two jobs (``NPROC=2``) under a load average of 9
-to 14, ``make lint-elab`` took 134 s of CPU and 68 s of wall time, and the
-default coverage model took 345 s of CPU and 200 s from clean (``make tb-bin-default`` with
-``COVERAGE=1`` and ``CCACHE_DISABLE=1``), 22 s of it in Verilator. Through
-a cold compiler cache the same build took 355 s, with 129 compiles.
-
-The longest kill run is M23's, 130 s, because the mutant hangs every
-register access and only the 400,000-cycle watchdog ends the test. Four of
-its five other tests end the same way (``tb-reg_reset_values`` passes), and
-the interface specification sets no bound on a register access that a
-shorter check could use. No model is built twice in one run, no test or
-formal task is listed twice, and the formal tasks run only in
-``formal-mutants``. A mutant copy verilates its model again, and the QEMU
-cross-check builds a small model of its own.
+On commit edb1d28, ``-Og`` made the long tests of the default model slower
+by more than it saved in its build (``tb-random_remote_resets`` 230 s
+against 187 s), ``-O0`` made ``tb-random_short_nog`` four times slower, and
+slow-path C++ at ``-O1`` or ``-Os`` kept the coverage set-up file alone
+compiling for more than 1,750 s, against 16 s at ``-O0``. The unit benches
+keep their own settings, because at ``-Og`` on that commit ``test-walker``,
+the kill test of the walker's mutant rows, ran 16.1 s against 12.4 s. Other
+ABC preparations of the ``xlink.both`` model (``scorr``, ``dc2``, ``fold``)
+also proved it there, and none was faster than the task's ``pdr``. The
+nolink model stays at ``-O1``, because its nine tests (338 s of CPU in the
+CI run) are long enough that slower runs at ``-Og`` would take back much of
+what the build saves.
 
 Status
 ------
 
 This plan lists what the suite must contain. Which tests exist, which pass,
-the measured figures and the known issues are recorded in the results table
-of the README, which says what was run and what was not.
+the measured figures and the known issues are recorded in the README's
+Measured results and Known issues, which say what was run and what was not.
