@@ -893,13 +893,19 @@ Results
 
 Sign-off figures are those of ``make pnr-<unit>`` as ``syn/pnr_check.py``
 prints them. Slack is the worst over all paths at the slow (WC) and fast
-(BC) corners after detailed routing and extraction, cells exclude fillers
-and taps, and time and memory are the whole flow's on an 8-core machine
-shared with other jobs. A run that was stopped and resumed from its last
-finished step counts only the steps that finished. Every layout below was
-made with constraints in which every unit output must hold until 50 ps
-after the clock (Budgets). The engine's and the tag map's layouts predate
-the engine's mask register and the retire mask split at 300 ps.
+(BC) corners after detailed routing and extraction, and cells exclude
+fillers and taps. Time and memory are the whole flow's, on an 8-core
+machine that ran other layouts and builds beside it, so the hours say more
+about the machine's load than about the unit. A run that was stopped and
+resumed from its last finished step (the command unit's and the VS cache's)
+counts only the steps that finished. Every layout below was made
+with this tree's RTL, constraints and flow settings for its unit. The
+scrubber, the core port, the PTE port, the link, the engine and the walker
+were laid out on commit d0e1fb3, the slice on commit 6449050, the command
+unit and the VS cache on commit edb1d28, and the crossbar before commit
+1fd7ca4. Each of those commits has this tree's RTL, constraints and flow
+settings for the unit, and the four units laid out again on d0e1fb3 gave
+the same figures as their layouts on earlier commits.
 
 .. list-table::
    :header-rows: 1
@@ -924,8 +930,8 @@ the engine's mask register and the retire mask split at 300 ps.
      - 8.5
      - 0
      - 0
-     - 0.04
-     - 1.3
+     - 0.48
+     - 1.2
      - yes
    * - ``make pnr-abt_core_port``
      - 3,626
@@ -935,7 +941,7 @@ the engine's mask register and the retire mask split at 300 ps.
      - 3.4
      - 0
      - 0
-     - 0.12
+     - 1.63
      - 3.4
      - yes
    * - ``make pnr-abt_pte_port``
@@ -946,8 +952,8 @@ the engine's mask register and the retire mask split at 300 ps.
      - 6.5
      - 0
      - 0
-     - 0.24
-     - 3.5
+     - 1.79
+     - 3.3
      - yes
    * - ``make pnr-abt_xbar``
      - 3,503
@@ -968,198 +974,139 @@ the engine's mask register and the retire mask split at 300 ps.
      - 9.0
      - 0
      - 0
-     - 0.10
-     - 3.4
+     - 1.42
+     - 3.2
      - yes
    * - ``make pnr-abt_shootdown``
-     - 8,049
-     - -2.9
-     - 158.9
-     - 69.2
-     - 15.0
+     - 7,834
+     - 27.4
+     - 189.0
+     - 64.6
+     - 6.7
      - 0
      - 0
-     - 0.80
-     - 9.5
-     - no
+     - 0.87
+     - 11.9
+     - yes
+   * - ``make pnr-abt_cmd_regs``
+     - 18,396
+     - 103.5
+     - 234.6
+     - 43.2
+     - 10.2
+     - 0
+     - 0
+     - 0.62
+     - 13.8
+     - yes
+   * - ``make pnr-abt_walk_cache_vs``
+     - 34,094
+     - 46.1
+     - 577.5
+     - 70.6
+     - 31.5
+     - 0
+     - 0
+     - 1.77
+     - 12.8
+     - yes
+   * - ``make pnr-abt_walker``
+     - 38,480
+     - 13.7
+     - 43.0
+     - 43.6
+     - 5.2
+     - 0
+     - 0
+     - 2.46
+     - 14.0
+     - yes
+   * - ``make pnr-abt_slice`` (8 superpage entries)
+     - 30,633
+     - 34.3
+     - 92.6
+     - 16.2
+     - 8.0
+     - 0
+     - 0
+     - 2.11
+     - 13.7
+     - yes
 
-The core port's worst setup path runs from the core request to
-``lk_valid``, and the crossbar's from the lookup payload to the slices,
-which takes 1,712 ps of its 1,730 ps share.
+The walker's worst path is ``ws_ltag`` to ``mr_ltag``, a feed-through
+between the tag map's walk start and its key read, and the engine's is the
+fence handshake from ``fn_valid`` to ``fn_ready``. The core port's worst
+setup path runs from the core request to ``lk_valid``, and the crossbar's
+from the lookup payload to the slices, which takes 1,712 ps of its
+1,730 ps share.
 
-In that layout the engine missed its restart-mark split (340 ps) by 2.9 ps
-at the slow corner, from ``state_reg`` through the restart decode to
-``rs_mask[2]``. The IO placer had spread the 32 marks over three edges of
-its die, so the decode's fan-out crossed the die. A second layout with the
-marks kept on one edge of the die missed by more
-(-18.4 ps at ``rs_mask[31]``, 7,636 cells, +14.8 ps hold at the fast
-corner, no DRC violation, 0.37 hours on two CPUs, 9.0 GB), so the decode's
-fan-out to 32 outputs, and not the pin spread, set this path. The pin
-constraint is not kept. The marks now leave from a register (Budgets), and
-the engine has not been laid out again since.
+At the fast corner the worst hold slack of most units is at an output
+port. A flop's clock-to-output delay and the port buffer take about 58 ps
+there, only a little more than the 50 ps that the output must hold plus the
+skew to the unit's reference flop, and the flow's hold repair pads the
+outputs that come out short. In the core port it adds one buffer on each of
+eleven response outputs (``m_rsp_xlate[67]`` holds with +14.6 ps), one on
+``m_axi_araddr`` in the PTE port and one on the scrubber's
+``scr_urgent``, which passes ``tag_wait`` straight through.
 
-At the fast corner the worst hold slack of the scrubber, the core port, the
-PTE port and the link is at an output port. A flop's clock-to-output delay
-and the port buffer take about 58 ps there, only a little more than the
-50 ps that the output must hold plus the skew to the unit's reference flop,
-and the flow's hold repair pads the outputs that come out short. It added
-one buffer on each of eleven response outputs of the core port
-(``m_rsp_xlate[67]`` now holds with +14.6 ps), one on ``m_axi_araddr`` in
-the PTE port and one on the scrubber's ``scr_urgent``, which passes
-``tag_wait`` straight through.
-
-Some layouts did not reach the final report. Their figures are from the
-flow's reports after global routing, with estimated parasitics.
+Two units have no layout that passes. Their figures below are from the
+flow's reports after global routing, with estimated parasitics, because
+their detailed routing was not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 10 12 44
+   :widths: 26 10 10 10 44
 
    * - Make target
+     - Commit
      - Setup WC
      - Hold BC
-     - Peak GB
-     - Where it stopped
-   * - ``make pnr-abt_ltag_map``
-     - -13.6
-     - 25.7
-     - 12.0
-     - Detailed routing was stopped 80% through its first pass, with
-       11,200 violations, to leave memory for the other layouts.
-   * - ``make pnr-abt_cmd_regs``
-     - 59.5
-     - 8.2
-     - 12.9
-     - Detailed routing was killed when the machine ran out of memory,
-       in its second pass with 3,393 violations left after the first.
-   * - ``make pnr-abt_walker``
-     - 0.3
-     - 9.3
-     - 11.9
-     - Detailed routing was killed when the machine ran out of memory,
-       70% through its first pass with 5,176 violations.
-   * - ``make pnr-abt_walk_cache_vs``
-     - 61.5
-     - 32.3
-     - 8.2
-     - Detailed routing was killed when the machine ran out of memory, at
-       the start of its first pass. A second run was stopped at 60% of
-       its first pass, to leave the machine to a CI run.
-
-The tag map missed setup on one path in its layout. On its 131 um die
-(Units), every endpoint but one that failed after global routing was an
-``ltag_active`` bit, and ``mr_key`` missed by 0.02 ps. The engine's
-``rt_mask`` was then due at 400 ps and arrived at 423 ps with its wire, and
-``ltag_active`` must leave by 540 ps, so the map had 117 ps for an OR gate
-and an inverter. With each tag's two pins side by side, the input buffer,
-the two gates and the output buffer took 131 ps after global routing. The
-split at 300 ps now gives the map 217 ps for that path (Budgets), and the
-map has not been laid out again with it.
-
-The key read (``mr_ltag`` to ``mr_key``) now predecodes each half of
-``mr_ltag`` and ORs the keys in four groups of eight tags that share the
-upper half, with those nets kept through synthesis. Left to itself,
-synthesis had chained the 32-way OR four gates deep. Before placement
-``mr_key`` now has +314.2 ps and ``ltag_active`` +150.5 ps at the slow
-corner, in 29,131 cells (``make sta-abt_ltag_map``). The map has not been
-laid out with this read either.
-
-The walker, the command unit and the VS cache had no failing path after
-global routing. Their detailed routing needs more memory than the machine
-had free while other layouts routed beside it (284 mm of global route for
-the walker, 319 mm for the VS cache and 145 mm for the command unit, whose
-die is sized by its 2,647 pins). The walker's figures come from its RTL
-before the changes in Walker timing below, and the walker has not been laid
-out since. The G cache was laid out with the current constraints too. It
-stood at -33.9 ps after global routing, from its lookup page number to
-``lk_perm[1]``, and its detailed routing was stopped to leave the machine to
-a CI run.
-
-The slice and the miss table were not laid out with the current
-constraints. Each needs 11 to 15 GB in detailed routing (the router's
-memory grows by roughly 30 MB a millimetre of global route, 365 mm for the
-slice and 486 mm for the reduced miss table), so each must run alone on a
-quiet machine. Their last layouts reached only global routing, on the tree
-before the lookup pipeline merge and with earlier constraints. Their worst
-setup slack at the slow corner, from the flow's own reports with estimated
-parasitics, was:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 16 16 44
-
-   * - Unit
-     - After clock tree
-     - After global route
      - Worst path
-   * - ``abt_slice`` (8 superpage entries)
-     - 161.7
-     - 132.7
-     - none failing
-   * - ``abt_miss_table`` (reduced)
-     - 35.5
-     - 27.9
-     - none failing
+   * - ``make pnr-abt_walk_cache_g``
+     - 49230ce
+     - +0.2
+     - +32.1
+     - ``clr_vmid`` to the permissions of an entry
+   * - ``make pnr-abt_ltag_map``
+     - 3a7f8fc
+     - -56.3
+     - +22.1
+     - ``rt_mask[27]`` to ``ltag_active[27]``
+
+The tag map passes the engine's retirement mask to ``ltag_active`` with
+217 ps of its own. In its layout the input buffer took 23 ps, the wire to
+an OR gate 41 ps, the OR gate 96 ps, an inverter 45 ps and the output
+buffer 42 ps with its wire, 273 ps in all. The input buffer drives both the
+OR gate and the state logic that ``rt_mask`` also feeds, and the OR gate
+sat 41 ps of wire away from it. The map's earlier layouts, before its key read was
+predecoded, came to -2.6 ps on ``mr_key`` after global routing, with
+``ltag_active`` passing. The G cache stands at +0.2 ps after global
+routing. Detailed routing moved the worst setup slack of the other units
+by -20.6 ps to +2.3 ps from that estimate (the walker +1.9 ps, the engine
+-1.7 ps, the slice -20.6 ps with a zero repair margin and +2.3 ps with
+40 ps), so the G cache can end a few picoseconds either side of zero.
+
+The slice's result path (``cmp_tag`` to ``res_xlate``) lost 20.6 ps
+between global and detailed routing in a layout with a setup repair margin
+of zero, where it missed the result split by 16.2 ps. ``syn/config.mk``
+therefore gives the slice a margin of 40 ps, which left +32.0 ps after
+global routing and +34.3 ps after detailed routing.
+
+The detailed router's memory grows with the wire it has routed (roughly
+30 MB a millimetre of global route) and with the die, so the walker, the
+slice and the VS cache each take 13 to 15 GB, and even the engine's
+pin-sized die takes 12 GB. On a 24 GB machine these
+units are routed one at a time, with only small jobs beside them.
 
 Before placement, each unit as it goes to layout is synthesized alone by
 the flow and timed with ``syn/sta.tcl`` against the current constraints
-(``make sta-<unit>``). The table gives every path that failed on the tree
-before the lookup pipeline merge, and the same path on this tree, where the
-slice compares in cycle 2, the engine registers its retire decision, the
-core port stalls on ``wr_pending`` and acknowledges walk responses from its
-own flops, and misses are registered before the miss table. For the miss
-table only the timing step was run again after the constraints changed, on
-the netlist that the target had just synthesized.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 37 13 32
-
-   * - Unit
-     - Path
-     - Before the merge (ps)
-     - This tree (ps)
-   * - ``abt_slice`` (8 superpage entries)
-     - lookup valid, page number and slot grants to the SRAM address and
-       the maintenance issue
-     - -623
-     - gone, the SRAM is addressed from the input registers in cycle 1
-   * - ``abt_core_port``
-     - walk response valid to lookup valid
-     - -306
-     - gone, ``wr_pending`` (a flop) to lookup valid +414.0
-   * - ``abt_shootdown``
-     - split report and split flags to the retire valid
-     - -1,487
-     - gone, the retire decision is registered
-   * - ``abt_miss_table`` (reduced)
-     - slice result to the candidate key
-     - -24
-     - +1,000.4, from the miss registers
-   * - ``abt_core_port``
-     - slice result to the walk response acknowledge
-     - -138
-     - gone, ``wr_valid`` to ``wr_ack`` +145.7
-   * - ``abt_miss_table`` (reduced)
-     - walk response acknowledge to the response registers
-     - -212
-     - +268.8
-
-The worst slacks of the units on this tree are below. No path of these
-units fails before placement, and the walk response loop (Paths that cross
-several units in one cycle) has 728 ps to share. The walk caches, the PTE
-port, the command unit, the link and the scrubber were not timed again on
-this tree, because the merge changed neither their RTL nor their
-constraints. The walker's row was taken after the changes in Walker timing
-below. The hold column was taken while a unit output still had to hold
-only until 10 ps before the clock, and it has not been taken again with
-the current output minimum delays, except for the miss table, the engine,
-the tag map and the walker. The miss table's row was taken again after its
-context release became round-robin, and the engine's and the map's after
-the engine's masks moved to a register and the retire mask split to
-300 ps. The failing hold figures (at the miss table's ``wr_id``, the
-engine's ``prb_mask`` and the walker's ``fill_vpn`` outputs, with the
-ideal clock) are ones that the flow repairs after clock tree synthesis.
+(``make sta-<unit>``). No path of these units fails there, and the walk
+response loop (Paths that cross several units in one cycle) has 728 ps to
+share. The hold figures are those of an ideal clock. The failing ones (at
+the miss table's ``wr_id``, the engine's ``prb_mask`` and the walker's
+``fill_vpn`` outputs) are repaired by the flow after clock tree synthesis,
+and the core port's, the crossbar's and the slice's were taken with an
+earlier output minimum delay, so they are left out.
 
 .. list-table::
    :header-rows: 1
@@ -1172,11 +1119,16 @@ ideal clock) are ones that the flow repairs after clock tree synthesis.
    * - ``make sta-abt_core_port``
      - +60.1
      - ``s_req_ready`` (block budgets)
-     - +16.7
+     - not taken
    * - ``make sta-abt_walker``
      - +45.6
      - ``mr_ltag``, which is ``ws_ltag`` passed through (walker flops +239.3)
      - -6.4
+   * - ``make sta-abt_walk_cache_g``
+     - +386.6
+     - ``clr_vmid`` to an entry's page number (``lk_hit`` +436.7,
+       ``lk_perm`` +470.7)
+     - not taken
    * - ``make sta-abt_miss_table`` (reduced)
      - +63.2
      - ``wr_pending``
@@ -1187,69 +1139,22 @@ ideal clock) are ones that the flow repairs after clock tree synthesis.
      - -6.4
    * - ``make sta-abt_ltag_map``
      - +118.1
-     - ``tag_wait``
+     - ``tag_wait`` (``ltag_active`` +150.5, ``mr_key`` +314.2)
      - +5.6
    * - ``make sta-abt_xbar``
      - +146.4
      - ``lk_grant``
-     - +30.7
+     - not taken
    * - ``make sta-abt_slice`` (8 superpage entries)
      - +89.8
      - maintenance grant to ``refused_reg``
-     - -0.7
+     - not taken
 
-The slice's hold figure is a flop-to-macro write data path with the ideal
-clock, which the flow repairs after clock tree synthesis. Two paths of the
-slice did not fit on the tree before, and both were fixed in the RTL. The
-table gives them before the fix, with the result split at 1,150 ps, and now,
-with the split at 1,030 ps (``make sta-abt_slice`` on each tree), together
-with the other slice paths that the change touched.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 38 12 12 38
-
-   * - Path
-     - Before (ps)
-     - Now (ps)
-     - Change
-   * - crossbar select to the slice input registers (``scr_grant`` to the
-       scrubber mask register, ``lk_valid`` to the page number register)
-     - -8.9, -6.0
-     - +108.4, +108.4
-     - The lookup and scrub grants load one flop each. The lookup and the
-       scrub set and mask are registered in every cycle, and the SRAM set
-       is picked after the registers in cycle 1. The lookup payload reaches
-       its registers with +133.6.
-   * - fill queue entry through the cycle-2 compare to ``res_xlate``
-     - -14.8
-     - +210.0
-     - The compare key and the valid bits of the read set are registered
-       in cycle 1. ``res_xlate`` now starts at a macro output and leaves at
-       820 ps (Budgets).
-   * - maintenance grant to the queue head's step register
-     - +31.4
-     - +89.8
-     - The grant passed the step logic into ``phase_reg``. It now only
-       loads ``refused_reg``, and ``phase_reg`` steps as if granted.
-   * - queue count to ``fill_ready``
-     - +94.1
-     - +149.8
-     - Registered from the next count (``fill_room_reg``), because the
-       same logic gave +22.3 in another synthesis of this change.
-
-With the slice at 820 ps, the path from the slice compare through the
-result merge to the core port's response register takes 1,999 ps before
-placement with its wire allowances. That leaves 451 ps for placement, 29%
-of the units' 1,548 ps, a little short of a third. The slice grew by 653
-cells (2.2%) to 30,678, and by 44 flops.
-
-The slice's first detailed routing pass was stopped by the machine running
-out of memory at 8.1 GB, about a fifth of the way through, while other jobs
-held most of the memory. The detailed router's memory grows with the wire it
-has routed (roughly 30 MB a millimetre of global route), so the slice
-(365 mm) and the reduced miss table (486 mm) each need 11 to 15 GB, and
-they can only be routed one at a time on a quiet machine.
+With the slice's result at 820 ps, the path from the slice compare through
+the result merge to the core port's response register takes 1,999 ps
+before placement with its wire allowances. That leaves 451 ps for
+placement, 29% of the units' 1,548 ps, a little short of the third that the
+other budgets allow.
 
 Walker timing
 ~~~~~~~~~~~~~
