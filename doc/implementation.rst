@@ -767,13 +767,13 @@ module in front of the slices that takes the netlist for that slice and the
 RTL for the other seven, and it fails on a slice netlist without
 ``GATE_SLICE_ID``.
 
-The table gives every gate-level run so far. Times are wall times on an
-8-core machine that was fully loaded with other jobs, and memory is the peak
-of the largest single process. Tree 4789e4e is the one before the engine's
-start-cycle compare, d065142 the one before the slice input registers, and
-db93658 is this RTL. From d065142 to db93658 the RTL of ``abt_xlink``,
-``abt_scrubber``, ``abt_pte_port``, ``abt_cmd_regs`` and
-``abt_walk_cache_vs`` did not change.
+The table gives the gate-level runs. Times are wall times on an 8-core
+machine that ran unit layouts beside them, and memory is the peak of the
+largest single process. The whole netlist is that of ``make synth`` on
+commit 3a7f8fc, whose RTL is this tree's. The unit netlists were run on
+commits d065142 and db93658, and the link, the walker, the G cache, the
+miss table, the tag map and the engine have changed since, so those rows
+are not of this tree's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -785,29 +785,16 @@ db93658 is this RTL. From d065142 to db93658 the RTL of ``abt_xlink``,
      - Wall time
      - Peak memory
    * - ``make gate-reset``
-     - ``make synth`` on 4789e4e, 735,855 cells
+     - ``make synth`` on 3a7f8fc, 742,950 cells
      - pass: every control output known in reset and in 16 idle cycles,
        15 payload outputs X
-     - 6.4 min
-     - 7.4 GB
+     - 3.2 min
+     - 7.6 GB
    * - ``make gate-test``
-     - the same, verilated in one piece
-     - not passed: Verilator was stopped in its inlining step before it had
-       written any C++
-     - 38 min
-     - 7.0 GB
-   * - ``make gate-reset``
-     - ``make synth`` on db93658, 740,647 cells
-     - pass: every control output known in reset and in 16 idle cycles,
-       15 payload outputs X
-     - 4.9 min
-     - 7.5 GB
-   * - ``make gate-test``
-     - ``make synth`` on db93658, split into unit libraries
-     - not run: the netlist was written only after 2 hours 37 minutes of
-       synthesis, and no time was left to run it
-     -
-     -
+     - the same, split into its 24 unit libraries, two built at a time
+     - ``tb-smoke`` passes: 48 responses (25 hits, 23 misses), 193 reads
+     - 20 min
+     - 4.6 GB
    * - ``make gate-units``
      - flow ``synth`` on d065142 of ``abt_xlink``, ``abt_scrubber``,
        ``abt_core_port`` and ``abt_xbar``, each alone
@@ -873,20 +860,10 @@ We did the same with the netlist of slice 0, in which the OA21 gate that
 drives ``res_hit`` was made an AO21 gate, and ``tb-smoke`` failed with six
 false hits, which also shows that the test reaches slice 0.
 
-On the db93658 netlist we ran only the first step of
-``dv/gate/build_blocks.sh``. It found 24 unit modules (``abt_pte_port``,
-``abt_scrubber`` and ``abt_xlink`` fall below the 2,000-cell limit and sit in
-``abt_top``) and put 175 buses together again, ``ws_ctx`` and ``wd_ctx``
-among them.
-
-With the runs on db93658, every unit module has passed ``tb-smoke`` as a
-netlist of this RTL, or of d065142 where its RTL has not changed since, and
-each slice with its own ``SLICE_ID``. A run of the whole netlist is still
-missing. It would also check the glue logic that the flow leaves in
-``abt_top`` itself and the unit netlists working together. The peak memory of
-a unit run comes from compiling the largest unit library (``abt_miss_table``
-and ``abt_walk_cache_g`` take about 4 GB each at ``-O0``), so a whole
-netlist with three jobs at a time may need three times that.
+The whole-netlist run also checks the glue logic that the flow leaves in
+``abt_top`` itself, where ``abt_pte_port``, ``abt_scrubber`` and
+``abt_xlink`` sit too (the flow keeps them in no module of their own), and
+the unit netlists working together.
 
 Results
 -------

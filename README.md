@@ -54,7 +54,7 @@ Aberlour-TLB is the shared second-level TLB and nested page-table walker of an 8
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`. Each step of `make ci` runs under its own time limit and under a budget of 115 minutes that counts from the start of `.ci/run`, and prints its wall and CPU time. Spike is not served by the package registries that this project can reach, so the cross-check uses QEMU's riscv64 system emulator with the hypervisor extension, the nearest served simulator.
 
-The register header for software is `sw/include/abt_regs.h`. The specification is in `doc/`, and the Aberlour-TLB implementation document (`doc/implementation.rst`) describes the unit layouts, their port budgets and the gate-level checks.
+The register header for software is `sw/include/abt_regs.h`. The specification is in `doc/`, and the Aberlour-TLB implementation document describes the unit layouts, their port budgets and the gate-level checks.
 
 ## Measured results
 
@@ -103,13 +103,13 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 | fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
 | Worst setup slack, slow corner, 400 MHz | 0 ps or more | +440.0 ps, at the block output `s_core_req_ready[3]` | `make synth` |
 | Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data, and -6.8 ps at the block output `s_core_req_ready` against its 50 ps hold | `make synth` |
-| Reset from X in Icarus, every control output known | all | pass, 46 outputs over 4 reset and 16 idle cycles (4.9 minutes, 7.5 GB) | `make gate-reset` |
-| `tb-smoke` in Verilator on the netlist | pass | pass on the commit edb1d28 netlist, 48 responses (25 hits, 23 misses), 193 reads, with each of the 24 unit modules verilated and compiled as a library of its own, in 67 minutes (31 minutes of user CPU, two library builds at a time, peak memory not measured) | `make gate-test` |
+| Reset from X in Icarus, every control output known | all | pass on the netlist of commit 3a7f8fc, 46 outputs over 4 reset and 16 idle cycles (3.2 minutes, 7.6 GB) | `make gate-reset` |
+| `tb-smoke` in Verilator on the netlist | pass | pass on the netlist of commit 3a7f8fc, 48 responses (25 hits, 23 misses), 193 reads, with each of the 24 unit modules verilated and compiled as a library of its own, two at a time, in 20 minutes (36 minutes of user CPU, 4.6 GB) | `make gate-test` |
 | `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on commit db93658 with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown` and `abt_xbar`, and with each of the eight full-size slice netlists (`abt_slice` synthesized with its own `SLICE_ID`) in place of its own slice, in 12 runs of 5 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142. The link, the walker, the G cache, the miss table, the tag map and the engine have changed since, and their netlists have not been run this way on this tree's RTL. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
-The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Every unit output must now hold until 50 ps after the clock, the same that every unit input assumes, so the layouts made before that correction no longer count. With the corrected constraints, the scrubber, the core port, the crossbar, the PTE port and the link have passed their layouts, the engine missed setup by 2.9 ps after two attempts before its masks moved to a register, and the other units have not finished (Known issues). The Aberlour-TLB implementation document gives the floorplan, the budgets and each unit's figures so far, and Known issues gives where each stands.
+The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`, and which make every unit output hold until 50 ps after the clock, as every unit input assumes. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. @@PNRSUM@@ The Aberlour-TLB implementation document (Results) gives each unit's figures and the commit of its run, and Known issues gives the units that do not pass.
 
 ## Known issues
 
@@ -117,23 +117,23 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails. Under the constraints in which every unit output holds until 50 ps after the clock, which is what every unit input assumes, `abt_scrubber` (+99.6 ps setup at the slow corner, +8.5 ps hold at the fast corner), `abt_core_port` (+4.5 ps, +3.4 ps), `abt_pte_port` (+390.5 ps, +6.5 ps), `abt_xbar` (+18.2 ps, +32.2 ps) and `abt_xlink` (+74.9 ps, +9.0 ps) pass. `abt_shootdown` routed cleanly with +15.0 ps hold but missed its restart-mark split by 2.9 ps at the slow corner, through the decode of its state, and a second layout with the marks kept on one edge missed by 18.4 ps, so that pin constraint is not kept. `abt_ltag_map` missed setup by 13.6 ps after global routing on the feed-through from `rt_mask` to `ltag_active`, in its second attempt (a die at 25% utilization with the two pins of each tag side by side, after -238.1 ps on a 12% die), where its 117 ps share was less than the port buffers and two gates took (131 ps). Its detailed routing was stopped at 12 GB. The engine's masks now leave from a register, and the retire mask split moved from 400 ps to 300 ps, which gives the map 217 ps (`make sta-abt_shootdown` +148.0 ps at `rt_mask` before placement). Neither unit has been laid out again since. `abt_walker` (+0.3 ps), `abt_cmd_regs` (+59.5 ps) and `abt_walk_cache_vs` (+61.5 ps) had no failing path after global routing, but their detailed routing was killed when the machine ran out of memory with other layouts routing beside them. `abt_walk_cache_g` stood at -33.9 ps after global routing, on its lookup page number to `lk_perm`, and its detailed routing was stopped to leave the machine to the CI run. `abt_slice` and `abt_miss_table` were not laid out with these constraints, because each needs 11 to 15 GB in detailed routing and must run alone on a quiet machine. The slice is laid out with 8 superpage entries. At full size the slice of commit db93658 missed its result split by 114 to 118 ps before placement, against 14.8 ps for the reduced one, and the full-size slice of this tree has +89.8 ps worst and at least +100.7 ps on every output before placement (`make sta-abt_slice VERILOG_DEFINES="-D ABT_FAKERAM"`, 52,663 cells). Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails, because @@PNRFAIL@@ `abt_ltag_map` missed setup in each of its four layouts. On this tree's RTL it stands at -56.3 ps after global routing at the slow corner, from `rt_mask[27]` to `ltag_active[27]`, where the input buffer, 41 ps of wire, an OR gate, an inverter and the output buffer took 273 ps of the map's 217 ps share, and its detailed routing was not run. Its best figure is -2.6 ps after global routing, at `mr_key`, in its layout before the key read was predecoded. `abt_walk_cache_g` stands at +0.2 ps after global routing in its second layout (the first, before its hit and permissions left the PPN's match net, stood at -33.9 ps), and its detailed routing was not run. Each large unit needs 12 to 15 GB and an hour or more of detailed routing with the machine to itself, and the machine's time went to the walker, the slice and the miss table. @@MISSROW@@The crossbar, the command unit and the VS cache pass on earlier commits that have this tree's RTL, constraints and flow settings for them, and their runs on this tree were stopped to leave the machine to the units that had not passed, so `make pnr-check` on one build folder lists them as not laid out. Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
-| open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split, which moved from 1,150 ps to 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. Three syntheses of the same compare logic gave 745 to 820 ps. |
+| open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split at 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. The slice's layout meets the split with +34.3 ps at the slow corner (`make pnr-abt_slice`, 8 superpage entries). |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. Its setup passes (+440.0 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output holds), which `make pnr-abt_core_port` pads. |
 | open item | CI time | A whole run takes 168 CPU-minutes (`test-cov` 100, `formal-mutants` 64), so on two CPUs it takes 86 minutes, inside the 120-minute limit but well over the half hour aimed at. The 96 tests and their coverage builds take most of it, and `xlink.both` alone takes 23 minutes of one CPU. |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 7f3cddf the cache served 2,933 of 3,120 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles, which are made at `-Og` to keep that row short. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size. The link proofs in CI cut the 1,024-cycle drain counter and prove its length in a separate task (the full drain is proved by `make formal-xlink.full`, outside CI), and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
-| verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from the tree before the lookup pipeline gained its input register, and the tasks have not been run since. |
+| verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from a tree before the lookup pipeline's input register, and the tasks were not run on this tree. |
 | verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 376 s CPU), `make formal-xlink.reset` (under 1 s), `make formal-xlink.progress` (458 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,566 s CPU, 26 minutes, 3.9 GB peak), `make formal-xlink.safety` (270 s) and `make formal-xlink.cover` (smtbmc, all five points, 45 s). The pdr time of `xlink.both` varies from run to run, and it took 1,375 s in the CI run of commit 7f3cddf, beside other tasks on two CPUs. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
-| verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on the old engine). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
+| verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on an engine without that rule). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when the retired tags that a port counts on have no holder at the end of their sweep. A tag retired while a miss holds it comes back only when that miss is answered, so with slow memory the wait follows the holder's walk (9,639 cycles with a 2,500-cycle memory and every tag held by a miss, `make tb-tag_wait_slow_memory`). The checker `a_tag_wait_limit` leaves out the cycles in which held tags leave the port short and adds a sweep for each tag retired in the cycle it is handed out. A steady stream of commands that retire a tag in each of its hand-out cycles would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. |
-| verification limit | context release order | The miss table frees one ready walk context per cycle, round-robin, so a ready context is freed within 15 cycles of waiting (`a_free_in_time`, worst wait 14 cycles in `make tb-release_under_quick_walks`). With the earlier lowest-index release, that test fails only through this assertion: its own check of the capped core's seventh miss passed on the old release too, because the old release never held all six of that core's contexts at once there. The formal miss table proof runs at two and three contexts, where both releases meet the bound. |
+| verification limit | context release order | The miss table frees one ready walk context per cycle, round-robin, so a ready context is freed within 15 cycles of waiting (`a_free_in_time`, worst wait 14 cycles in `make tb-release_under_quick_walks`). With a lowest-index release, that test fails only through this assertion: its own check of the capped core's seventh miss passes with such a release too, because it never holds all six of that core's contexts at once there. The formal miss table proof runs at two and three contexts, where both releases meet the bound. |
 | verification limit | walk bound checker | `abt_walk_bound_sva` measures the memory latency L as the specification defines it, up to the R handshake, so a block that never takes an R beat widens L and the checker would not fire. The model's miss bound of 480 x (L + 64) cycles still catches it. |
 | verification limit | engine start cycle | A lookup to a covered page is presented from another core in every cycle from three before the start of a command to three after it. `tb-hit_at_engine_start` sweeps a VA fence, an ASID fence and a global command by VA on a host page, `tb-hit_at_engine_start_remote` five remote commands (host VA and ASID, host ASID, VMID at the VS stage, guest VA with ASID and VMID, GPA with VMID), `tb-hit_at_engine_start_stage` an HFENCE.VVMA by guest VA and an HFENCE.GVMA by GPA on a guest page, and `tb-hit_at_engine_start_global` global commands by host VA ranges with ASID (4 pages, 8 pages ending at the page, 16 pages), by host ASID, by VMID at the VS and at the G stage, and flush-all, and a flush-all fence (kind 3). Every such lookup accepted up to the second cycle after the start of a command that probes, or the first after one that retires (the ASID fence, the global commands by a 16-page range, ASID and VMID, the remote commands by ASID, VMID and GPA, and the HFENCE.GVMA), hit and answered no later than the acknowledge, or for a remote command no later than its L1 broadcast. After a flush-all the lookup hits only when accepted before the start and misses when accepted in the start cycle or the next. A lookup presented later is held with ready low and misses, so the cover points `c_start_hit_after_3`, `c_start_vs_hit_after_3`, `c_start_g_hit_after_2`, `c_start_g_hit_after_3`, `c_start_remote_hit_after_3`, `c_start_range_hit_after_3`, `c_start_context_hit_after_2`, `c_start_context_hit_after_3`, `c_start_all_hit_after_2` and `c_start_all_hit_after_3` are excluded. Global commands by guest VA or GPA, ranges at the VS and G stages, and remote ranges and flush-alls are not swept this way. |
 | verification limit | pipeline model cuts | To finish within five minutes, the Murphi pipeline model starts the engine in the cycle after the page-table edit and lets ASID fences name only the context with the split page (Aberlour-TLB formal models, Pipeline model). `tb-inval_on_leaf_return`, `tb-hit_at_engine_start`, `tb-resolve_during_retire` and `tb-waiting_miss_after_asid_fence` cover what the cuts leave out. `make model` took 189 s on two threads, 140 s of it in the link model, so a busier machine than the one it was measured on may bring it near the limit. |
 | verification limit | core request ready check | The core request monitor checks the ready rule of the interface specification (Core requests) from the ports only. It cannot see slot grants, maintenance or local tags, so it never flags a lookup that waits for a slice. A planted core port fault that holds lookups off with only one slot in flight owned passed eight top-level tests, and one that holds context writes off in the same stall fails `tb-ctxw_ordering`. |
 | testbench | model broadcast check | The reference model compares the VPN and page count of an L1 broadcast only when `addr_en` is set, so it would not see nonzero fields on a VS-stage broadcast. `tb-l1_broadcast_fields` checks those fields directly. |
-| testbench | Verilator 5.052 | `$past()`, `$stable()` and `$rose()` of a net declared inside a generate loop give wrong values for every index but 0, and a property of the form `a ##1 b \|-> x \|\| y` is never checked. Every checker was read for both, and four assertions now compare against registered copies (among them `abt_xbar_sva` `a_scr_urgent`, which had never been checked). A local variable set after `fork ... join_none` is not seen by the forked loops, so the testbench uses static members there. |
+| testbench | Verilator 5.052 | `$past()`, `$stable()` and `$rose()` of a net declared inside a generate loop give wrong values for every index but 0, and a property of the form `a ##1 b \|-> x \|\| y` is never checked. Every checker was read for both, and four assertions compare against registered copies (among them `abt_xbar_sva` `a_scr_urgent`). A local variable set after `fork ... join_none` is not seen by the forked loops, so the testbench uses static members there. |
 | design | over-invalidation of free tags | A FREE tag has zeroed fields, so a host-stage command without an ASID, or with ASID 0, also covers it. The candidate's early cover can then retire a tag handed out to an unrelated context in the cycle before the start. That costs a refill, never correctness. |
 | design | gate-level payloads after reset | Fifteen payload outputs (core response fields other than the valid, `m_axi_arid`, `m_axi_araddr`, link data and acknowledge tag) are X after reset until their first transfer, because their valid qualifies them (`make gate-reset`). |
