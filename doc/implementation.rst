@@ -50,7 +50,7 @@ constraints meets its part of every path that crosses it.
    * - ``abt_ltag_map``
      - local tag map
      - 29,131
-     - full size, die set by its 2,887 pins
+     - full size, die at 25% for its 2,887 pins
    * - ``abt_cmd_regs``
      - command queue, shadows, fault records
      - 16,288
@@ -682,9 +682,10 @@ Gate-level checks
 -----------------
 
 Both checks run on the netlist that ``make synth`` leaves (default build,
-full size). The flow keeps every unit above 2,000 cells as a module of its
-own and uniquifies each instance, so the netlist holds eight slice modules
-and eight core port modules.
+full size). The flow keeps 24 unit instances as modules of their own and
+uniquifies each one, so the netlist holds eight slice modules and eight
+core port modules. It flattens the PTE port, the scrubber and the link into
+``abt_top``.
 
 ``make gate-reset`` starts the netlist from X in Icarus with the PDK's cell
 models (the ``*RVT*.v`` and ``empty.v`` files) and our fakeram model. Reset
@@ -771,9 +772,10 @@ The table gives the gate-level runs. Times are wall times on an 8-core
 machine that ran unit layouts beside them, and memory is the peak of the
 largest single process. The whole netlist is that of ``make synth`` on
 commit 3a7f8fc, whose RTL is this tree's. The unit netlists were run on
-commits d065142 and db93658, and the link, the walker, the G cache, the
-miss table, the tag map and the engine have changed since, so those rows
-are not of this tree's RTL.
+commits d065142 and db93658. Of those netlists, only the core port's, the
+crossbar's, the scrubber's, the PTE port's, the command unit's and the VS
+cache's are of this tree's RTL. The slice, the link, the walker, the G
+cache, the miss table, the tag map and the engine have changed since.
 
 .. list-table::
    :header-rows: 1
@@ -881,8 +883,9 @@ scrubber, the core port, the PTE port, the link, the engine and the walker
 were laid out on commit d0e1fb3, the slice on commit 6449050, the command
 unit and the VS cache on commit edb1d28, and the crossbar before commit
 1fd7ca4. Each of those commits has this tree's RTL, constraints and flow
-settings for the unit, and the four units laid out again on d0e1fb3 gave
-the same figures as their layouts on earlier commits.
+settings for the unit. The scrubber, the core port, the PTE port and the
+link gave the same figures on d0e1fb3 as in their layouts on earlier
+commits.
 
 .. list-table::
    :header-rows: 1
@@ -1053,7 +1056,7 @@ their detailed routing was not run.
 The tag map passes the engine's retirement mask to ``ltag_active`` with
 217 ps of its own. In its layout the input buffer took 23 ps, the wire to
 an OR gate 41 ps, the OR gate 96 ps, an inverter 45 ps and the output
-buffer 42 ps with its wire, 273 ps in all. The input buffer drives both the
+buffer 42 ps, with 26 ps of wire between them, 273 ps in all. The input buffer drives both the
 OR gate and the state logic that ``rt_mask`` also feeds, and the OR gate
 sat 41 ps of wire away from it. The map's earlier layouts, before its key read was
 predecoded, came to -2.6 ps on ``mr_key`` after global routing, with
@@ -1061,7 +1064,8 @@ predecoded, came to -2.6 ps on ``mr_key`` after global routing, with
 routing. Detailed routing moved the worst setup slack of the other units
 by -20.6 ps to +2.3 ps from that estimate (the walker +1.9 ps, the engine
 -1.7 ps, the slice -20.6 ps with a zero repair margin and +2.3 ps with
-40 ps), so the G cache can end a few picoseconds either side of zero.
+40 ps), so the G cache, which has no repair margin, can end as much as
+20 ps either side of zero.
 
 The slice's result path (``cmp_tag`` to ``res_xlate``) lost 20.6 ps
 between global and detailed routing in a layout with a setup repair margin
@@ -1077,13 +1081,15 @@ units are routed one at a time, with only small jobs beside them.
 
 Before placement, each unit as it goes to layout is synthesized alone by
 the flow and timed with ``syn/sta.tcl`` against the current constraints
-(``make sta-<unit>``). No path of these units fails there, and the walk
+(``make sta-<unit>``). No setup path of these units fails there, and the walk
 response loop (Paths that cross several units in one cycle) has 728 ps to
 share. The hold figures are those of an ideal clock. The failing ones (at
 the miss table's ``wr_id``, the engine's ``prb_mask`` and the walker's
 ``fill_vpn`` outputs) are repaired by the flow after clock tree synthesis,
 and the core port's, the crossbar's and the slice's were taken with an
-earlier output minimum delay, so they are left out.
+earlier output minimum delay, so they are left out, as is the G cache's,
+which was not taken. The walker's row was taken with the G cache's answer
+due at 1,850 ps (Walker timing).
 
 .. list-table::
    :header-rows: 1
