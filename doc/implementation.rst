@@ -879,12 +879,12 @@ about the machine's load than about the unit. A run that was stopped and
 resumed from its last finished step (the command unit's and the VS cache's)
 counts only the steps that finished. Every layout below was made
 with this tree's RTL, constraints and flow settings for its unit. The
-scrubber, the core port, the PTE port, the link, the engine and the walker
-were laid out on commit d0e1fb3, the slice on commit 6449050, the command
-unit and the VS cache on commit edb1d28, and the crossbar before commit
-1fd7ca4. Each of those commits has this tree's RTL, constraints and flow
-settings for the unit. The scrubber, the core port, the PTE port and the
-link gave the same figures on d0e1fb3 as in their layouts on earlier
+scrubber, the core port, the PTE port, the crossbar, the link, the engine,
+the walker and the miss table were laid out on commit d0e1fb3, the slice on commit
+6449050, and the command unit and the VS cache on commit edb1d28. Each of
+those commits has this tree's RTL, constraints and flow settings for the
+unit. The scrubber, the core port, the PTE port, the crossbar and the link
+gave the same figures on d0e1fb3 as in their layouts on earlier
 commits.
 
 .. list-table::
@@ -943,8 +943,8 @@ commits.
      - 32.2
      - 0
      - 0
-     - 0.21
-     - 2.8
+     - 0.75
+     - 2.7
      - yes
    * - ``make pnr-abt_xlink``
      - 2,735
@@ -1012,10 +1012,23 @@ commits.
      - 2.11
      - 13.7
      - yes
+   * - ``make pnr-abt_miss_table`` (reduced)
+     - 54
+     - 790
+     - 30.9
+     - 120.5
+     - 64.4
+     - 3.5
+     - 0
+     - 0
+     - 2.42
+     - 17.7
+     - yes
 
 The walker's worst path is ``ws_ltag`` to ``mr_ltag``, a feed-through
-between the tag map's walk start and its key read, and the engine's is the
-fence handshake from ``fn_valid`` to ``fn_ready``. The core port's worst
+between the tag map's walk start and its key read, the engine's is the
+fence handshake from ``fn_valid`` to ``fn_ready``, and the miss table's
+runs from its response valid flops to ``wr_pending``. The core port's worst
 setup path runs from the core request to ``lk_valid``, and the crossbar's
 from the lookup payload to the slices, which takes 1,712 ps of its
 1,730 ps share.
@@ -1075,8 +1088,8 @@ global routing and +34.3 ps after detailed routing.
 
 The detailed router's memory grows with the wire it has routed (roughly
 30 MB a millimetre of global route) and with the die, so the walker, the
-slice and the VS cache each take 13 to 15 GB, and even the engine's
-pin-sized die takes 12 GB. On a 24 GB machine these
+slice and the VS cache each take 13 to 15 GB, the reduced miss table
+18 GB, and even the engine's pin-sized die takes 12 GB. On a 24 GB machine these
 units are routed one at a time, with only small jobs beside them.
 
 Before placement, each unit as it goes to layout is synthesized alone by
