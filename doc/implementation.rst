@@ -1042,9 +1042,12 @@ eleven response outputs (``m_rsp_xlate[67]`` holds with +14.6 ps), one on
 ``m_axi_araddr`` in the PTE port and one on the scrubber's
 ``scr_urgent``, which passes ``tag_wait`` straight through.
 
-Two units have no layout that passes. Their figures below are from the
-flow's reports after global routing, with estimated parasitics, because
-their detailed routing was not run.
+Two units have no layout that passes. The G cache was routed and missed
+setup by 18.6 ps after detailed routing (43,044 cells, +472.8 ps setup at
+the fast corner, +49.7 ps and +30.8 ps hold, no DRC violation, 2.36 hours,
+17.4 GB), from ``clr_vmid`` to an entry's PPN. The table gives the figures
+after global routing, with estimated parasitics, and the tag map's
+detailed routing was not run.
 
 .. list-table::
    :header-rows: 1
@@ -1074,11 +1077,11 @@ OR gate and the state logic that ``rt_mask`` also feeds, and the OR gate
 sat 41 ps of wire away from it. The map's earlier layouts, before its key read was
 predecoded, came to -2.6 ps on ``mr_key`` after global routing, with
 ``ltag_active`` passing. The G cache stands at +0.2 ps after global
-routing. Detailed routing moved the worst setup slack of the other units
-by -20.6 ps to +2.3 ps from that estimate (the walker +1.9 ps, the engine
+routing and at -18.6 ps after detailed routing. Detailed routing moved the
+worst setup slack of the other units by -20.6 ps to +2.3 ps from that
+estimate (the walker +1.9 ps, the engine
 -1.7 ps, the slice -20.6 ps with a zero repair margin and +2.3 ps with
-40 ps), so the G cache, which has no repair margin, can end as much as
-20 ps either side of zero.
+40 ps), and the G cache has no repair margin.
 
 The slice's result path (``cmp_tag`` to ``res_xlate``) lost 20.6 ps
 between global and detailed routing in a layout with a setup repair margin

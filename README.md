@@ -117,7 +117,7 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails, because two units have no passing layout. `abt_ltag_map` missed setup in each of its four layouts. On this tree's RTL it stands at -56.3 ps after global routing at the slow corner, from `rt_mask[27]` to `ltag_active[27]`, where the input buffer, 41 ps of wire, an OR gate, an inverter and the output buffer took 273 ps of the map's 217 ps share, and its detailed routing was not run. Its best figure is -2.6 ps after global routing, at `mr_key`, in its layout before the key read was predecoded. `abt_walk_cache_g` stands at +0.2 ps after global routing in its second layout (the first, before its hit and permissions left the PPN's match net, stood at -33.9 ps), and its detailed routing was not run. Each large unit needs 12 to 18 GB and an hour or more of detailed routing with the machine to itself, and the machine's time went first to the walker, the slice and the miss table. The command unit and the VS cache pass on commit edb1d28, which has this tree's RTL, constraints and flow settings for them. Their runs on this tree were stopped to leave the memory to the units that had not passed, so `make pnr-check` on one build folder lists them as not laid out. Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | `make pnr` | `make pnr-check` fails, because two units have no passing layout. `abt_ltag_map` missed setup in each of its four layouts. On this tree's RTL it stands at -56.3 ps after global routing at the slow corner, from `rt_mask[27]` to `ltag_active[27]`, where the input buffer, 41 ps of wire, an OR gate, an inverter and the output buffer took 273 ps of the map's 217 ps share, and its detailed routing was not run. Its best figure is -2.6 ps after global routing, at `mr_key`, in its layout of commit c7c085e, before the key read was predecoded. `abt_walk_cache_g` missed setup by 18.6 ps at the slow corner after detailed routing in its second layout (commit 49230ce, +0.2 ps after global routing), from `clr_vmid` to an entry's PPN, with hold met and no DRC violation. Its first layout, before its hit and permissions left the PPN's match net, stood at -33.9 ps after global routing. A setup repair margin like the slice's is the next step. Each large unit needs 12 to 18 GB and an hour or more of detailed routing with the machine to itself. The command unit and the VS cache pass on commit edb1d28, which has this tree's RTL, constraints and flow settings for them. Their runs on this tree were stopped to leave the memory to the units that had not passed, so `make pnr-check` on one build folder lists them as not laid out. Figures are in the Aberlour-TLB implementation document (Results). |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split at 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. The slice's layout meets the split with +34.3 ps at the slow corner (`make pnr-abt_slice`, 8 superpage entries). |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. Its setup passes (+440.0 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output holds), which the core port's layout meets (+3.4 ps hold at the fast corner, `make pnr-abt_core_port`). |
