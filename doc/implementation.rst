@@ -1074,14 +1074,12 @@ The tag map passes the engine's retirement mask to ``ltag_active`` with
 an OR gate 41 ps, the OR gate 96 ps, an inverter 45 ps and the output
 buffer 42 ps, with 26 ps of wire between them, 273 ps in all. The input buffer drives both the
 OR gate and the state logic that ``rt_mask`` also feeds, and the OR gate
-sat 41 ps of wire away from it. The map's earlier layouts, before its key read was
-predecoded, came to -2.6 ps on ``mr_key`` after global routing, with
-``ltag_active`` passing. The G cache stands at +0.2 ps after global
-routing and at -18.6 ps after detailed routing. Detailed routing moved the
-worst setup slack of the other units by -20.6 ps to +2.3 ps from that
-estimate (the walker +1.9 ps, the engine
--1.7 ps, the slice -20.6 ps with a zero repair margin and +2.3 ps with
-40 ps), and the G cache has no repair margin.
+sat 41 ps of wire away from it. The map's earlier layouts, before its key
+read was predecoded, came to -2.6 ps on ``mr_key`` after global routing,
+with ``ltag_active`` passing. The G cache lost 18.8 ps between global and
+detailed routing with no repair margin, and the other units moved by
+-20.6 ps to +2.3 ps (the walker +1.9 ps, the engine -1.7 ps, the slice
+-20.6 ps with a zero repair margin and +2.3 ps with 40 ps).
 
 The slice's result path (``cmp_tag`` to ``res_xlate``) lost 20.6 ps
 between global and detailed routing in a layout with a setup repair margin
