@@ -71,6 +71,14 @@ export MACRO_PLACEMENT_TCL = $(ABT_ROOT)/syn/slice_macros.tcl
 export SETUP_SLACK_MARGIN = 40
 endif
 
+# The G cache's clear VMID arrives late and gates the insertion, which
+# enables every entry's PPN register; detailed routing cost that path about
+# 20 ps against the global route's estimate, so setup repair aims 40 ps
+# above zero, as for the slice.
+ifeq ($(ABT_UNIT),abt_walk_cache_g)
+export SETUP_SLACK_MARGIN = 40
+endif
+
 # Left to the IO placer, the walker's active mask pins and its split report
 # land on opposite edges, 120 um apart on a path that crosses the unit in
 # the same cycle, so those pins are placed together.
