@@ -72,6 +72,7 @@ module abt_ltag_map (
   reg [NTAG-1:0] swept_reg;
   reg [NTAG-1:0] split_reg;
   reg [NTAG-1:0] hold_reg;
+  reg [NTAG-1:0] standing_reg;
   wire [NTAG*KEY_W-1:0] key_flat;
 
   // Resolve stage and waiting ports
@@ -145,7 +146,13 @@ module abt_ltag_map (
   assign retiring = engine_ret | evicting;
   assign blocked = rt_mask | evicting;
   assign ret_mask = retiring;
-  assign ltag_active = active_reg & ~blocked;
+
+  // ltag_active takes rt_mask through a gate of its own by the pins. Built
+  // from active_reg, that gate was shared with the other users of blocked,
+  // which spread over the map, and the pass-through missed its budget. So
+  // the ACTIVE tags that no eviction takes are kept in a register of their
+  // own (standing_reg), which synthesis cannot merge with active_reg.
+  assign ltag_active = (standing_reg | (rst_n ? {NTAG{1'b0}} : active_reg)) & ~rt_mask;
 
   // Port pick for next cycle. While a FREE tag waits for a claim, the oldest
   // claim is picked ahead of the round robin, which keeps its pointer. The
@@ -310,8 +317,10 @@ module abt_ltag_map (
       swept_reg <= {NTAG{1'b0}};
       split_reg <= {NTAG{1'b0}};
       hold_reg <= {NTAG{1'b0}};
+      standing_reg <= {NTAG{1'b0}};
     end else begin
       active_reg <= (active_reg & ~retiring) | alloc_now;
+      standing_reg <= ((active_reg & ~retiring) | alloc_now) & ~(evict_now ? evict_vec : {NTAG{1'b0}});
       retired_reg <= (retired_reg & ~free_now) | retiring;
       swept_reg <= retired_reg & ~free_now & (swept_reg | sweep_count | flush_count);
       split_reg <= (split_reg | split_set) & ~alloc_now;

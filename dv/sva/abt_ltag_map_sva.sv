@@ -29,6 +29,7 @@ module abt_ltag_map_sva (
     input wire miss_full,
     input wire evict_now,
     input wire evict_valid_reg,
+    input wire [`ABT_NLTAG-1:0] evict_mask_reg,
     input wire sel_claim,
     input wire [`ABT_NCORE-1:0] claim_reg,
     input wire [`ABT_NCORE-1:0] wait_reg,
@@ -250,6 +251,8 @@ module abt_ltag_map_sva (
   assert property ((ret_mask & ~active_reg) == '0);
   a_active_out :
   assert property ((ltag_active & ~active_reg) == '0 && (ltag_active & ret_mask) == '0);
+  a_active_exact :
+  assert property (ltag_active == (active_reg & ~rt_mask & ~(evict_valid_reg ? evict_mask_reg : '0)));
   a_need_retired :
   assert property ((sweep_need & ~retired_reg) == '0);
   a_reset_free :
