@@ -78,10 +78,14 @@ ifeq ($(ABT_UNIT),abt_walker)
 export IO_CONSTRAINTS = $(ABT_ROOT)/syn/walker_pins.tcl
 endif
 
-# The tag map's retirement mask crosses it to ltag_active in the same
-# cycle, so each tag's two pins are placed side by side.
+# The tag map's retirement mask crosses it to ltag_active, and the sweep
+# mask to sweep_need, in the same cycle, so each tag's two pins are placed
+# side by side. Many of the map's paths end within a few ps of zero after
+# global routing, so its setup repair aims 40 ps above zero, as for the
+# slice.
 ifeq ($(ABT_UNIT),abt_ltag_map)
 export IO_CONSTRAINTS = $(ABT_ROOT)/syn/ltag_map_pins.tcl
+export SETUP_SLACK_MARGIN = 40
 endif
 
 ifeq ($(ABT_UNIT),abt_top)

@@ -1,8 +1,19 @@
-# Tag map pins of the retirement mask, on the edge that faces the engine.
-# rt_mask passes to ltag_active in the same cycle with 217 ps of the map's
-# own, so each tag's two pins are placed side by side.
+# Tag map pins of the two masks that pass through the map in the same cycle,
+# each tag's input and output side by side. rt_mask reaches ltag_active with
+# 217 ps of the map's own, on the edge that faces the engine, and sweep_mask
+# reaches sweep_need with 232 ps, on the opposite edge, with flush_swept in
+# the middle of its group.
 set pins {}
 for {set tag 0} {$tag < 32} {incr tag} {
   lappend pins "rt_mask\[$tag\]" "ltag_active\[$tag\]"
 }
 set_io_pin_constraint -group -order -region right:* -pin_names $pins
+
+set pins {}
+for {set tag 0} {$tag < 32} {incr tag} {
+  if {$tag == 16} {
+    lappend pins flush_swept
+  }
+  lappend pins "sweep_mask\[$tag\]" "sweep_need\[$tag\]"
+}
+set_io_pin_constraint -group -order -region left:* -pin_names $pins
