@@ -18,8 +18,13 @@ pnr:
 	$(MAKE) --no-print-directory pnr-check; \
 	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
 
+# Each layout starts from an empty folder. The flow tracks neither the
+# include file nor this config, and a step that crashed leaves its log, which
+# the flow takes as done, so a layout resumed in place can be checked against
+# the reports of an earlier run.
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(PNR_FLOW) > run.log 2>&1 || { tail -20 run.log; exit 1; }
 	python3 syn/pnr_check.py $(PNR_DIR)/$* $*

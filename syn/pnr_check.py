@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check unit layouts from the flow's reports: pnr_check.py DIR UNIT [DIR UNIT ...]"""
 import glob
+import math
 import os
 import re
 import sys
@@ -57,8 +58,9 @@ def check(work, unit):
     figures["hours"] = seconds / 3600
     figures["memory"] = memory / 1024 / 1024
 
+    # A slack just below zero is written as -0.0, so the sign decides
     for key in ["setup WC", "setup BC", "hold WC", "hold BC"]:
-        if figures.get(key, 0) < 0:
+        if math.copysign(1.0, figures.get(key, 0)) < 0:
             problems.append(f"negative {key} slack {figures[key]} ps")
     for key in ["unrouted", "drc"]:
         if figures.get(key, 0) > 0:

@@ -1,4 +1,6 @@
-# Full-size synthesis with the OpenROAD flow, then timing at both corners
+# Full-size synthesis with the OpenROAD flow, then timing at both corners.
+# Each run starts from an empty folder, because the flow does not track the
+# include file or the config.
 SYNTH_DIR ?= $(abspath $(BUILD))/synth
 SYNTH_CONFIG := $(CURDIR)/syn/config.mk
 SYNTH_RESULTS = $(SYNTH_DIR)/results/asap7/abt_top/base
@@ -22,6 +24,7 @@ UNIT_ORFS = $(MAKE) --no-print-directory -C $(UNIT_DIR) -f $(FLOW_HOME)/Makefile
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(ORFS) synth
 	$(SYNTH_STA)
@@ -32,6 +35,7 @@ synth-sta:
 
 sta-%:
 	@test -n "$(FLOW_HOME)" || { echo "sta: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(UNIT_DIR)
 	@mkdir -p $(UNIT_DIR) $(SYNTH_DIR)
 	TMPDIR=/tmp $(UNIT_ORFS) synth > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	DESIGN_NAME=$* ABT_NETLIST=$(UNIT_DIR)/results/asap7/$*/base/1_2_yosys.v \
