@@ -79,6 +79,8 @@ module abt_ltag_map (
   reg sel_valid_reg;
   reg [NPORT-1:0] sel_port_reg;
   reg [NPORT-1:0] wait_reg;
+  reg wait_any_reg;
+  wire [NPORT-1:0] wait_next;
   reg [NPORT-1:0] claim_reg;
   wire [NPORT*NPORT-1:0] claim_after;
   reg evict_valid_reg;
@@ -382,22 +384,28 @@ module abt_ltag_map (
     end
   end
 
-  // Waiting ports and their evictions
+  // Waiting ports and their evictions. tag_wait is due at the scrubber early
+  // in the cycle, so it leaves from a flop of its own rather than through an
+  // OR of the waiting ports.
+  assign wait_next = (wait_reg | (miss_full ? sel_port_reg : {NPORT{1'b0}})) & rv_req & ~rv_ack;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_reg <= {NPORT{1'b0}};
+      wait_any_reg <= 1'b0;
       claim_reg <= {NPORT{1'b0}};
       evict_valid_reg <= 1'b0;
       evict_mask_reg <= {NTAG{1'b0}};
     end else begin
-      wait_reg <= (wait_reg | (miss_full ? sel_port_reg : {NPORT{1'b0}})) & rv_req & ~rv_ack;
+      wait_reg <= wait_next;
+      wait_any_reg <= |wait_next;
       claim_reg <= (claim_reg | (evict_now ? sel_port_reg : {NPORT{1'b0}})) & rv_req & ~rv_ack;
       evict_valid_reg <= evict_now;
       evict_mask_reg <= evict_vec;
     end
   end
 
-  assign tag_wait   = rst_n & |wait_reg;
+  assign tag_wait   = rst_n & wait_any_reg;
 
   assign ent_split  = split_reg & ~free_vec;
   // A tag that the flush credits this cycle is left out, because a sweep
