@@ -32,13 +32,13 @@ export ADDER_MAP_FILE :=
 
 # Units with many ports for their logic get a die sized by the pin count
 # (about 0.3 um of edge a pin) rather than by the logic, to leave the pins
-# room for access. The tag map gets less, 0.18 um a pin, because its
-# eviction pick and key read span every tag and missed setup on wire
-# alone across a 189 um die.
+# room for access. The tag map gets less, 0.15 um a pin, because its
+# eviction pick, key read and resolve span every tag and miss setup on
+# wire across a larger die.
 ABT_UTILIZATION_abt_core_port = 8
 ABT_UTILIZATION_abt_xbar = 12
 ABT_UTILIZATION_abt_cmd_regs = 7
-ABT_UTILIZATION_abt_ltag_map = 25
+ABT_UTILIZATION_abt_ltag_map = 35
 ABT_UTILIZATION_abt_shootdown = 4
 ifneq ($(ABT_UNIT),abt_slice)
 export CORE_UTILIZATION ?= $(or $(ABT_UTILIZATION_$(ABT_UNIT)),40)
