@@ -123,13 +123,22 @@ if {$design == "abt_shootdown"} {
 }
 budget $block_outputs out 600 50
 
-# Reset exception. A unit output that another unit reads is gated by the
-# reset, but it can change late only in the cycle that reset asserts, and
-# every flop it reaches is reset in that same cycle (or holds data that a
-# reset valid bit qualifies). Block outputs stay timed from the reset,
+# Reset exception. A unit output that another unit reads depends on the
+# reset. In the cycle that reset asserts it can change late, but every flop
+# it reaches is reset in that same cycle (or holds data that a reset valid
+# bit qualifies). In the cycle that reset is released every flop still holds
+# its reset value, so such an output either stays as it was or rises with no
+# flop of another unit reading it, with one exception. The core port's
+# fn_valid passes the core's fence request in that cycle, which is the
+# first in which the block takes requests, and the engine's pick registers
+# take it, so it stays timed from the reset, as do the block outputs,
 # because the link partner is not reset with the block.
+set reset_timed {}
+if {$design == "abt_core_port"} {
+  set reset_timed {fn_valid}
+}
 if {$design != "abt_top"} {
-  set unit_outputs [delete_from_list $outputs [get_ports -quiet $block_outputs]]
+  set unit_outputs [delete_from_list $outputs [get_ports -quiet [concat $block_outputs $reset_timed]]]
   if {[llength $unit_outputs] > 0} {
     set_false_path -from [get_ports rst_n] -to $unit_outputs
   }
