@@ -50,7 +50,7 @@ constraints meets its part of every path that crosses it.
    * - ``abt_ltag_map``
      - local tag map
      - 29,131
-     - full size, die at 25% for its 2,887 pins
+     - full size, die at 35% for its 2,887 pins
    * - ``abt_cmd_regs``
      - command queue, shadows, fault records
      - 16,288
@@ -118,11 +118,13 @@ the lookup logic.
 
 Units with many ports for their logic get a die sized by the pin count
 rather than by the logic, so that the router can reach every pin. The tag
-map gets less room for its 2,887 pins (0.18 um of edge a pin at 25%),
-because its eviction pick, its key read and its sweep outputs each reduce
-over all 32 tags. On a die sized by the pins (12%, 189 um square) the
-placer spreads that logic along every edge, and the eviction pick misses
-setup after global routing on wire alone.
+map gets less room for its 2,887 pins (0.15 um of edge a pin at 35%, a
+112 um square), because its eviction pick, its key read, its resolve and
+its sweep outputs each reduce over all 32 tags. On a die sized by the pins
+(12%, 189 um square) the placer spreads that logic along every edge, and
+the eviction pick misses setup after global routing on wire alone. At 25%
+(131 um) the key read still missed setup by 2.8 ps after detailed routing
+(``mr_ltag`` to ``mr_key``).
 
 The IO placer puts a unit's pins where its own logic pulls them, which need
 not be where the neighbouring unit sits in ``abt_top``. Left to the
@@ -135,9 +137,14 @@ report on one edge, the left one, which faces the VS cache, the engine and
 the tag map in the floorplan below.
 
 The tag map passes the engine's retirement mask (``rt_mask``) to its
-``ltag_active`` outputs in the same cycle, with 217 ps of the map's own, so
-``syn/ltag_map_pins.tcl`` places each tag's two pins side by side on the
-edge that faces the engine.
+``ltag_active`` outputs in the same cycle, with 217 ps of the map's own, and
+the scrubber's sweep mask (``sweep_mask``) to ``sweep_need`` with 232 ps.
+``syn/ltag_map_pins.tcl`` places each tag's two pins of each mask side by
+side. The retirement mask goes on the right edge, which faces the engine,
+and the sweep mask, with ``flush_swept`` in the middle of its group, on the
+right half of the bottom edge, which is nearest the scrubber and the
+engine. Left to the IO placer, a tag's sweep pins sat far apart, and the
+gate before the ``sweep_need`` output buffer drove the wire between them.
 
 Floorplan
 ---------
@@ -222,9 +229,9 @@ of four.
      - (531, 0)
      - 2,012 um² at 7%, set by the pins
    * - ``abt_ltag_map``
-     - 131 x 131
+     - 112 x 112
      - (0, 183)
-     - 4,184 um² at 25%. The drawing, the positions and the wire lengths
+     - 4,184 um² at 35%. The drawing, the positions and the wire lengths
        use a 189 um die (12%, set by the pins).
    * - ``abt_shootdown``
      - 139 x 139
@@ -538,12 +545,20 @@ block keeps the 50 ps uncertainty for both checks in ``make synth``, where
 the clock is ideal, so its outputs carry a minimum delay of 0 ps and hold
 for the same 50 ps that it assumes of its inputs.
 
-There is one timing exception. An output that another unit reads and that
-is gated by the reset can change late only in the cycle the reset asserts,
-and every flop it reaches is reset in that cycle (or holds data that a reset
-valid bit qualifies), so the path from ``rst_n`` to such an output is false.
-Outputs of the block stay timed from the reset, because the link partner is
-not reset with the block.
+There is one timing exception, from ``rst_n`` to the unit outputs that
+another unit reads. In the cycle that the reset asserts such an output can
+change late, but every flop it reaches is reset in that cycle (or holds
+data that a reset valid bit qualifies). In the cycle that the reset is
+released every flop still holds its reset value, so the output either keeps
+its reset value or rises where no flop of another unit reads it. For
+example, the slice's ``fill_ready`` rises then, and the walker reads it only
+together with its own output valid, which is still low. The one output that
+does reach another unit's flops in that cycle is the core port's
+``fn_valid``, because a fence presented in the first cycle after reset goes
+to the engine's pick registers (interface specification, Reset). It is left
+out of the exception and timed from ``rst_n``. Outputs of the block stay
+timed from the reset, because the link partner is not reset with the
+block.
 
 Paths that cross several units in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -662,19 +677,30 @@ They do not pass the decode of its state, because that decode fans out to
 retire mask is due at 300 ps. Before placement the engine delivers it at
 152 ps (``make sta-abt_shootdown``), and after 23 ps of wire the tag map has
 217 ps until ``ltag_active`` is due at 540 ps. On its way there
-``rt_mask`` passes only an OR with the map's eviction mask and an AND with
-the active flops.
+``rt_mask`` passes one NOR gate with a register of the ACTIVE tags that no
+eviction takes (``standing_reg``). Built from the active flops, that gate
+was shared by synthesis with the map's acknowledge and eviction candidates,
+which spread over the die, and it missed the share after routing.
+The map's ``tag_wait`` is due at the scrubber at 300 ps, so it leaves from
+a flop of its own (``wait_any_reg``, the OR of the next waiting ports)
+rather than through an OR of the eight waiting-port flops, whose place
+against the output pin decided whether it met the split.
 
 Running a layout
 ----------------
 
 ``make pnr`` lays out every unit in turn, largest first, each in its own work
 folder under ``$(BUILD)/pnr`` (or ``PNR_DIR``), and ``make pnr-<unit>`` lays
-out one. ``PNR_CORES`` sets the flow's thread count (6 by default). Each run
+out one. ``PNR_CORES`` sets the flow's thread count (6 by default). A run
+first empties its unit's folder, because the flow's make does not track
+``rtl/abt_defs.vh`` or ``syn/config.mk``, and a step that crashed leaves
+the log that marks it done, so a run resumed in place could be judged on an
+earlier layout's reports. ``make synth`` and ``make sta-<unit>`` empty
+their folders for the same reason. Each run
 ends with ``syn/pnr_check.py``, which reads the unit's reports and fails on a
 missing report, a missing figure or a line it cannot parse, on negative setup
-or hold slack at either corner, on any unrouted net and on any detailed-route
-violation. A hook in the flow's final report step writes the per-corner
+or hold slack at either corner (a slack written as -0.0 counts as
+negative), on any unrouted net and on any detailed-route violation. A hook in the flow's final report step writes the per-corner
 figures, because the flow's own reports give the worst slack over both corners
 only. ``make pnr-check`` prints the figures of every unit laid out so far.
 
@@ -771,7 +797,7 @@ RTL for the other seven, and it fails on a slice netlist without
 The table gives the gate-level runs. Times are wall times on an 8-core
 machine that ran unit layouts beside them, and memory is the peak of the
 largest single process. The whole netlist is that of ``make synth`` on
-commit 3a7f8fc, whose RTL is this tree's. The unit netlists were run on
+commit 7484cab, whose RTL is this tree's. The unit netlists were run on
 commits d065142 and db93658. Of those netlists, only the core port's, the
 crossbar's, the scrubber's, the PTE port's, the command unit's and the VS
 cache's are of this tree's RTL. The slice, the link, the walker, the G
@@ -787,16 +813,16 @@ cache, the miss table, the tag map and the engine have changed since.
      - Wall time
      - Peak memory
    * - ``make gate-reset``
-     - ``make synth`` on 3a7f8fc, 742,950 cells
+     - ``make synth`` on 7484cab, 743,862 cells
      - pass: every control output known in reset and in 16 idle cycles,
        15 payload outputs X
-     - 3.2 min
+     - 1.9 min
      - 7.6 GB
    * - ``make gate-test``
-     - the same, split into its 24 unit libraries, two built at a time
+     - the same, split into its 24 unit libraries, three built at a time
      - ``tb-smoke`` passes: 48 responses (25 hits, 23 misses), 193 reads
-     - 20 min
-     - 4.6 GB
+     - 7 min
+     - 3.7 GB
    * - ``make gate-units``
      - flow ``synth`` on d065142 of ``abt_xlink``, ``abt_scrubber``,
        ``abt_core_port`` and ``abt_xbar``, each alone
@@ -879,13 +905,15 @@ about the machine's load than about the unit. A run that was stopped and
 resumed from its last finished step (the command unit's and the VS cache's)
 counts only the steps that finished. Every layout below was made
 with this tree's RTL, constraints and flow settings for its unit. The
-scrubber, the core port, the PTE port, the crossbar, the link, the engine,
-the walker and the miss table were laid out on commit d0e1fb3, the slice on commit
-6449050, and the command unit and the VS cache on commit edb1d28. Each of
-those commits has this tree's RTL, constraints and flow settings for the
-unit. The scrubber, the core port, the PTE port, the crossbar and the link
-gave the same figures on d0e1fb3 as in their layouts on earlier
-commits.
+scrubber, the PTE port, the crossbar, the link, the engine, the walker and
+the miss table were laid out on commit d0e1fb3, the slice on commit
+6449050, the command unit and the VS cache on commit edb1d28, the G cache
+and the tag map on commit 7484cab, and the core port on commit 8c5a763.
+Each of those commits has this tree's RTL, constraints and flow settings
+for the unit. The flow gives the same figures for the same inputs: the
+scrubber, the PTE port, the crossbar and the link gave the same figures on
+d0e1fb3 as on earlier commits, and the G cache on 7484cab the same as on
+6354e7a.
 
 .. list-table::
    :header-rows: 1
@@ -914,15 +942,15 @@ commits.
      - 1.2
      - yes
    * - ``make pnr-abt_core_port``
-     - 3,626
-     - 4.5
-     - 73.6
-     - 27.7
-     - 3.4
+     - 3,628
+     - 5.5
+     - 73.7
+     - 28.0
+     - 7.0
      - 0
      - 0
-     - 1.63
-     - 3.4
+     - 0.08
+     - 4.2
      - yes
    * - ``make pnr-abt_pte_port``
      - 5,166
@@ -1001,6 +1029,28 @@ commits.
      - 2.46
      - 14.0
      - yes
+   * - ``make pnr-abt_walk_cache_g``
+     - 43,066
+     - 21.4
+     - 477.4
+     - 50.4
+     - 30.9
+     - 0
+     - 0
+     - 0.86
+     - 17.4
+     - yes
+   * - ``make pnr-abt_ltag_map``
+     - 31,909
+     - 4.4
+     - 142.0
+     - 62.4
+     - 20.0
+     - 0
+     - 0
+     - 0.72
+     - 13.3
+     - yes
    * - ``make pnr-abt_slice`` (8 superpage entries)
      - 30,633
      - 34.3
@@ -1013,8 +1063,7 @@ commits.
      - 13.7
      - yes
    * - ``make pnr-abt_miss_table`` (reduced)
-     - 54
-     - 790
+     - 54,790
      - 30.9
      - 120.5
      - 64.4
@@ -1029,7 +1078,9 @@ The walker's worst path is ``ws_ltag`` to ``mr_ltag``, a feed-through
 between the tag map's walk start and its key read, the engine's is the
 fence handshake from ``fn_valid`` to ``fn_ready``, and the miss table's
 runs from its response valid flops to ``wr_pending``. The core port's worst
-setup path runs from the core request to ``lk_valid``, and the crossbar's
+setup path runs from the crossbar's grant to ``s_req_ready``, and its
+``fn_valid``, which is timed from ``rst_n`` (Budgets), has +59.0 ps
+from the reset. The crossbar's worst setup path runs
 from the lookup payload to the slices, which takes 1,712 ps of its
 1,730 ps share.
 
@@ -1038,54 +1089,29 @@ port. A flop's clock-to-output delay and the port buffer take about 58 ps
 there, only a little more than the 50 ps that the output must hold plus the
 skew to the unit's reference flop, and the flow's hold repair pads the
 outputs that come out short. In the core port it adds one buffer on each of
-eleven response outputs (``m_rsp_xlate[67]`` holds with +14.6 ps), one on
+five response outputs (``m_rsp_gpa[0]`` to ``[2]``, ``m_rsp_xlate[3]`` and
+``m_rsp_kind[1]``), one on
 ``m_axi_araddr`` in the PTE port and one on the scrubber's
 ``scr_urgent``, which passes ``tag_wait`` straight through.
 
-Two units have no layout that passes. The G cache was routed and missed
-setup by 18.6 ps after detailed routing (43,044 cells, +472.8 ps setup at
-the fast corner, +49.7 ps and +30.8 ps hold, no DRC violation, 2.36 hours,
-17.4 GB), from ``clr_vmid`` to an entry's PPN. The table gives the figures
-after global routing, with estimated parasitics, and the tag map's
-detailed routing was not run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 10 10 10 44
-
-   * - Make target
-     - Commit
-     - Setup WC
-     - Hold BC
-     - Worst path
-   * - ``make pnr-abt_walk_cache_g``
-     - 49230ce
-     - +0.2
-     - +32.1
-     - ``clr_vmid`` to the permissions of an entry
-   * - ``make pnr-abt_ltag_map``
-     - 3a7f8fc
-     - -56.3
-     - +22.1
-     - ``rt_mask[27]`` to ``ltag_active[27]``
-
-The tag map passes the engine's retirement mask to ``ltag_active`` with
-217 ps of its own. In its layout the input buffer took 23 ps, the wire to
-an OR gate 41 ps, the OR gate 96 ps, an inverter 45 ps and the output
-buffer 42 ps, with 26 ps of wire between them, 273 ps in all. The input buffer drives both the
-OR gate and the state logic that ``rt_mask`` also feeds, and the OR gate
-sat 41 ps of wire away from it. The map's earlier layouts, before its key
-read was predecoded, came to -2.6 ps on ``mr_key`` after global routing,
-with ``ltag_active`` passing. The G cache lost 18.8 ps between global and
-detailed routing with no repair margin, and the other units moved by
--20.6 ps to +2.3 ps (the walker +1.9 ps, the engine -1.7 ps, the slice
--20.6 ps with a zero repair margin and +2.3 ps with 40 ps).
+The tag map's worst path is its key read, from ``mr_ltag`` to ``mr_key``,
+which decodes the tag, fans the pick out to every key bit of that tag and
+ORs 32 keys down to the output, across the die and back in 662 ps. Its
+resolve, from ``rv_key`` through the port select and the key compare to
+``rv_ltag``, comes within a few picoseconds of it. Detailed routing costs
+these long paths 17 to 28 ps against the estimate after global routing, so
+the map's setup repair aims 40 ps above zero, and the layout reached
++33.2 ps after global routing and +4.4 ps after detailed routing.
 
 The slice's result path (``cmp_tag`` to ``res_xlate``) lost 20.6 ps
 between global and detailed routing in a layout with a setup repair margin
 of zero, where it missed the result split by 16.2 ps. ``syn/config.mk``
 therefore gives the slice a margin of 40 ps, which left +32.0 ps after
-global routing and +34.3 ps after detailed routing.
+global routing and +34.3 ps after detailed routing. The G cache lost
+18.8 ps the same way with a zero margin, from ``clr_vmid`` through the
+insertion's clear check to the write enables of every entry's PPN, and
+missed setup by 18.6 ps. With a margin of 40 ps it reached +29.6 ps after
+global routing and +21.4 ps after detailed routing.
 
 The detailed router's memory grows with the wire it has routed (roughly
 30 MB a millimetre of global route) and with the die, so the walker, the

@@ -81,10 +81,10 @@ Top-level figures come from the default build against the memory model with 150-
 | Local tag wait with every tag held by a miss and a 2,500-cycle memory, default and `min` builds | the holder's answer plus 600 cycles | 9,639 cycles, 5 cycles after the first holding miss was answered (bound 20,344) | `make tb-tag_wait_slow_memory`, `make tb-tag_wait_slow_memory_min` |
 | Unit and top-level tests, four builds | all pass | 96 of 96 | `make ci` (`test-cov` step) |
 | QEMU cases that agree with the reference model | 5 of 5 | 5 of 5 | `make qemu` |
-| RTL line coverage, all tests | 90% | 100.0% (1,918 of 1,918) | `make coverage` |
+| RTL line coverage, all tests | 90% | 100.0% (1,920 of 1,920) | `make coverage` |
 | RTL branch coverage, all tests | 90% | 99.7% (873 of 876) | `make coverage` |
 | Test plan cover points hit | all | 195 of 195, 11 excluded as unreachable | `make coverage` |
-| SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 1,375 s) | `make formal`, `make formal-xlink.both` |
+| SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 1,242 s) | `make formal`, `make formal-xlink.both` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
 | No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 238 s | `make formal-nostale.bmc` |
 | No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 9 s and 15 s | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
@@ -92,24 +92,24 @@ Top-level figures come from the default build against the memory model with 150-
 | No-stale proof with two cores and two slices, the same property | | not run on this tree (non-default task `bmc2`, outside CI). On commit 5debb45, before the lookup input register, it was bounded at depth 22 in 459 s of CPU | `make formal-nostale.bmc2` |
 | Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
 | Mutants killed, proved equivalent or waived (33 rows) | all 33, at most two waived | 29 killed, 2 equivalent (eqy), 2 waived, all 33 in CI | `make mutants-ci` |
-| Whole `bash .ci/run`, clean clone, empty `HOME`, 2 CPUs | half an hour, at most 120 minutes | 5,134 s (86 minutes), 10,092 s of CPU, every step passing, on commit 7f3cddf pinned to two CPUs of an 8-CPU machine whose other six ran unit layouts and a synthesis: install 5 s, `lint-elab` 126 s (247 s CPU), `test-cov` 3,039 s (6,007 s CPU, 96 of 96 tests), `coverage-ci` 3 s, `qemu-ci` 23 s, `formal-mutants` 1,938 s (3,811 s CPU, `xlink.both` 1,375 s, 2,933 of 3,120 mutant compiles served by the cache) | `bash .ci/run` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 2 CPUs | half an hour, at most 120 minutes | 5,155 s (86 minutes), 10,063 s of CPU, every step passing, on commit 8cc9ddd pinned to two CPUs of an 8-CPU machine whose other six ran unit layouts, a synthesis and gate-level runs: install 14 s, `lint-elab` 117 s (225 s CPU), `test-cov` 2,894 s (5,718 s CPU, 96 of 96 tests), `coverage-ci` 5 s, `qemu-ci` 25 s, `formal-mutants` 2,100 s (4,089 s CPU, `xlink.both` 1,242 s, 2,933 of 3,120 mutant compiles served by the cache) | `bash .ci/run` |
 
-The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The figures below come from the run of commit 3a7f8fc, whose RTL is this tree's. It took 2 hours 52 minutes (63 minutes of user CPU) with a peak of 3.5 GB, on a machine that was also running unit layouts and a CI run.
+The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The figures below come from the run of commit 7484cab, whose RTL is this tree's. It took 30 minutes (24 minutes of user CPU) with a peak of 3.4 GB in the timing step, on a machine that was also running unit layouts.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cells, standard cells and macros | | 742,950 | `make synth` |
-| Flops | | 100,964 | `make synth` |
+| Cells, standard cells and macros | | 743,862 | `make synth` |
+| Flops | | 100,997 | `make synth` |
 | fakeram7_128x64 macros, 16 per slice | 128 | 128 | `make synth` |
 | Worst setup slack, slow corner, 400 MHz | 0 ps or more | +440.0 ps, at the block output `s_core_req_ready[3]` | `make synth` |
 | Worst hold slack, fast corner, ideal clock | | -30.6 ps, flop to macro write data, and -6.8 ps at the block output `s_core_req_ready` against its 50 ps hold | `make synth` |
-| Reset from X in Icarus, every control output known | all | pass on the netlist of commit 3a7f8fc, 46 outputs over 4 reset and 16 idle cycles (3.2 minutes, 7.6 GB) | `make gate-reset` |
-| `tb-smoke` in Verilator on the netlist | pass | pass on the netlist of commit 3a7f8fc, 48 responses (25 hits, 23 misses), 193 reads, with each of the 24 unit modules verilated and compiled as a library of its own, two at a time, in 20 minutes (36 minutes of user CPU, 4.6 GB) | `make gate-test` |
+| Reset from X in Icarus, every control output known | all | pass on the netlist of commit 7484cab, 46 outputs over 4 reset and 16 idle cycles (1.9 minutes, 7.6 GB) | `make gate-reset` |
+| `tb-smoke` in Verilator on the netlist | pass | pass on the netlist of commit 7484cab, 48 responses (25 hits, 23 misses), 193 reads, with each of the 24 unit modules verilated and compiled as a library of its own, three at a time, in 7 minutes (18 minutes of user CPU, 3.7 GB) | `make gate-test` |
 | `tb-smoke` with unit netlists from the flow's `synth` step of each unit alone in place of their RTL | pass | pass on commit db93658 with `abt_walker`, `abt_walk_cache_g`, `abt_miss_table` at full size, `abt_core_port`, `abt_ltag_map`, `abt_shootdown` and `abt_xbar`, and with each of the eight full-size slice netlists (`abt_slice` synthesized with its own `SLICE_ID`) in place of its own slice, in 12 runs of 5 to 22 minutes, at most 3.9 GB. `abt_xlink`, `abt_scrubber`, `abt_pte_port`, `abt_cmd_regs` and `abt_walk_cache_vs` passed on d065142. Of these netlists only the core port's, the crossbar's, the scrubber's, the PTE port's, the command unit's and the VS cache's are of this tree's RTL; the slice, the link, the walker, the G cache, the miss table, the tag map and the engine have changed since. Copies of the core port and slice netlists with one planted fault each fail the test | `make gate-units` |
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
-The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`, and which make every unit output hold until 50 ps after the clock, as every unit input assumes. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. Eleven of the thirteen units pass: the scrubber, the core port, the PTE port, the crossbar, the link, the engine, the walker, the slice and the miss table on this tree's RTL, constraints and flow settings, and the command unit and the VS cache on commit edb1d28, which has this tree's RTL, constraints and flow settings for them. The G cache and the tag map have no passing layout. The Aberlour-TLB implementation document (Results) gives each unit's figures and the commit of its run, and Known issues gives the units that do not pass.
+The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`, and which make every unit output hold until 50 ps after the clock, as every unit input assumes. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. `make pnr` lays out the thirteen units one after another, each in an empty folder, and fails if any of them misses. On an 8-core machine the whole run takes about 11 hours, and the largest units need up to 18 GB in detailed routing, so nothing else large should run beside it. Every unit passes with this tree's RTL, constraints and flow settings for it, with no unrouted net and no router DRC violation. The least setup slack at the slow corner is the tag map's +4.4 ps, and the least hold slack at the fast corner the reduced miss table's +3.5 ps (`make pnr-abt_ltag_map`, `make pnr-abt_miss_table`). The Aberlour-TLB implementation document (Results) gives each unit's figures and the commit of its run. The glue logic of `abt_top` itself (the result merge from the slices to the core ports, the miss registers, the hold decode and a few ORs) belongs to no unit, so it is in no layout and is timed only by `make synth` (Known issues).
 
 ## Known issues
 
@@ -117,12 +117,12 @@ None of the items below is a known data corruption or hang of the block.
 
 | Kind | Item | Reason |
 | --- | --- | --- |
-| open item | `make pnr` | `make pnr-check` fails, because two units have no passing layout. `abt_ltag_map` missed setup in each of its four layouts. On this tree's RTL it stands at -56.3 ps after global routing at the slow corner, from `rt_mask[27]` to `ltag_active[27]`, where the input buffer, 41 ps of wire, an OR gate, an inverter and the output buffer took 273 ps of the map's 217 ps share, and its detailed routing was not run. Its best figure is -2.6 ps after global routing, at `mr_key`, in its layout of commit c7c085e, before the key read was predecoded. `abt_walk_cache_g` missed setup by 18.6 ps at the slow corner after detailed routing in its second layout (commit 49230ce, +0.2 ps after global routing), from `clr_vmid` to an entry's PPN, with hold met and no DRC violation. Its first layout, before its hit and permissions left the PPN's match net, stood at -33.9 ps after global routing. A setup repair margin like the slice's is the next step. Each large unit needs 12 to 18 GB and an hour or more of detailed routing with the machine to itself. The command unit and the VS cache pass on commit edb1d28, which has this tree's RTL, constraints and flow settings for them. Their runs on this tree were stopped to leave the memory to the units that had not passed, so `make pnr-check` on one build folder lists them as not laid out. Figures are in the Aberlour-TLB implementation document (Results). |
+| open item | glue logic of `abt_top` | The result merge (a core match and an OR over the eight slices for each core port), the miss registers between the slices and the miss table, the hold decode of those registers and the clear and fault ORs belong to no unit, so `make pnr` lays none of them out. `make synth` times them before placement with an ideal clock (the worst of them +1,681.0 ps setup at a miss register, +2.4 ps hold). The constraints leave the result merge 570 ps between the slice's result split and the core port's response register, of which it takes about 450 ps before placement, so its wire and placement are checked only by budget until a block-level layout exists. |
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split at 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. The slice's layout meets the split with +34.3 ps at the slow corner (`make pnr-abt_slice`, 8 superpage entries). |
-| open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. Its setup passes (+440.0 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output holds), which the core port's layout meets (+3.4 ps hold at the fast corner, `make pnr-abt_core_port`). |
+| open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. Its setup passes (+440.0 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output holds), which the core port's layout meets (+7.0 ps hold at the fast corner, `make pnr-abt_core_port`). |
 | open item | CI time | A whole run takes 168 CPU-minutes (`test-cov` 100, `formal-mutants` 64), so on two CPUs it takes 86 minutes, inside the 120-minute limit but well over the half hour aimed at. The 96 tests and their coverage builds take most of it, and `xlink.both` alone takes 23 minutes of one CPU. |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 7f3cddf the cache served 2,933 of 3,120 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles, which are made at `-Og` to keep that row short. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 8cc9ddd the cache served 2,933 of 3,120 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles, which are made at `-Og` to keep that row short. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size, on commit 4118c94 (not run on this tree). The link proofs in CI cut the 1,024-cycle drain counter and prove its length in a separate task (the full drain is proved by `make formal-xlink.full`, outside CI), and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from commit 5debb45, before the lookup pipeline's input register, and the tasks were not run on this tree. |
 | verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 1,375 s in the two-CPU CI run), `make formal-xlink.reset` (2 s), `make formal-xlink.progress` (465 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,575 s CPU, 3.9 GB peak), `make formal-xlink.safety` (272 s) and `make formal-xlink.cover` (smtbmc, all five points, 46 s). The pdr time of `xlink.both` varies from run to run. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
