@@ -1,7 +1,7 @@
 # Tag map pins of the two masks that pass through the map in the same cycle,
 # each tag's input and output side by side. rt_mask reaches ltag_active with
 # 217 ps of the map's own, on the edge that faces the engine. sweep_mask
-# reaches sweep_need with 232 ps, on the right end of the bottom edge, which
+# reaches sweep_need with 232 ps, on the right half of the bottom edge, which
 # is nearest the scrubber and the engine, with flush_swept in the middle of
 # its group.
 set pins {}
