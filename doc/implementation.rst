@@ -49,7 +49,7 @@ constraints meets its part of every path that crosses it.
      - full size
    * - ``abt_ltag_map``
      - local tag map
-     - 29,131
+     - 28,842
      - full size, die at 35% for its 2,887 pins
    * - ``abt_cmd_regs``
      - command queue, shadows, fault records

@@ -609,7 +609,7 @@ run. ``make coverage`` is that pass followed by the report. ``make test`` runs
 the same tests with the same seeds on uninstrumented builds and gives the
 same verdicts, so it stays the quick check while a change is in progress.
 
-The CI run of commit 7f3cddf (96 tests in 98 coverage runs, all passing)
+The CI run of commit 8c5a763 (96 tests in 98 coverage runs, all passing)
 gives the figures below.
 
 .. list-table::
@@ -632,7 +632,7 @@ gives the figures below.
      - 7/7
      - 4/4
    * - ``abt_ltag_map.v``
-     - 81/81
+     - 85/85
      - 39/39
    * - ``abt_miss_age.v``
      - 8/8
@@ -689,7 +689,7 @@ gives the figures below.
      - 120/120
      - 50/51
    * - Total
-     - 1,918/1,918 (100.0%)
+     - 1,922/1,922 (100.0%)
      - 873/876 (99.7%)
 
 Three branch arms are not covered. The saturation of ``FAULT_COUNT`` at
@@ -776,7 +776,7 @@ tag-life trace as ``make formal-nostale_tags.bmc``, the other link tasks as
 the rest with ``sby -f formal/<job>/<job>.sby <task>``.
 
 The times of the tasks that ``make formal`` runs are wall times from the CI
-run of commit 7f3cddf, where the tasks shared two CPUs with each other and
+run of commit 8cc9ddd, where the tasks shared two CPUs with each other and
 with the mutant rows. The other link tasks were run outside CI on the same
 tree, each on its own with its make target, and ``full`` took 3.9 GB of
 memory at its peak. The remaining tasks were not run on this tree, and their
@@ -863,7 +863,7 @@ rows name the commit that their result comes from.
        within 32 cycles.
      - abc pdr, unbounded
      - PASS
-     - 1,375 s
+     - 1,242 s
      - ``make formal``
    * - ``xlink`` ``reset``
      - One link of each build with free inputs. Every ready and valid output
@@ -1421,7 +1421,7 @@ row, and the testbench's cycle watchdog ends a hung run with ``TEST FAIL``.
 A build error, a time-out or a run without a verdict is never a kill and
 fails the step.
 
-In the CI run of commit 7f3cddf, 29 rows are killed, M02 and M24 are proved
+In the CI run of commit 8c5a763, 29 rows are killed, M02 and M24 are proved
 equivalent with eqy, and M13 and M34 are waived. The compiler cache serves
 2,933 of the 3,120 mutant compiles.
 
@@ -1552,11 +1552,11 @@ its own.
 Figures of the CI run
 ~~~~~~~~~~~~~~~~~~~~~
 
-``bash .ci/run`` was run on a clean clone of commit 7f3cddf with an empty
+``bash .ci/run`` was run on a clean clone of commit 8cc9ddd with an empty
 ``HOME``, pinned to two CPUs of an 8-CPU machine whose other six CPUs ran
-unit layouts and a synthesis. It passed in 5,134 s (86 minutes) with
-10,092 s of CPU, well over the half-hour aim and inside the budget.
-``test-cov`` has the least margin, 51 of its 70 minutes.
+unit layouts, a synthesis and gate-level runs. It passed in 5,155 s
+(86 minutes) with 10,063 s of CPU, well over the half-hour aim and inside
+the budget. ``test-cov`` has the least margin, 48 of its 70 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1567,35 +1567,37 @@ unit layouts and a synthesis. It passed in 5,134 s (86 minutes) with
      - CPU (s)
      - Result
    * - install
-     - 5
+     - 14
      -
      - pass
    * - ``lint-elab``
-     - 126
-     - 247
+     - 117
+     - 225
      - pass
    * - ``test-cov``
-     - 3,039
-     - 6,007
+     - 2,894
+     - 5,718
      - 96 of 96 tests pass
    * - ``coverage-ci``
-     - 3
-     - 4
+     - 5
+     - 5
      - pass
    * - ``qemu-ci``
-     - 23
-     - 23
+     - 25
+     - 26
      - 5 of 5 cases pass
    * - ``formal-mutants``
-     - 1,938
-     - 3,811
+     - 2,100
+     - 4,089
      - every default task passes, 29 rows killed, 2 equivalent, 2 waived
    * - whole run
-     - 5,134
-     - 10,092
+     - 5,155
+     - 10,063
      - pass
 
-The CPU of that run goes as follows. The test runs are the rest of
+The CPU of the earlier CI run of commit 7f3cddf (10,092 s in all, with
+the same tests, builds and mutant rows) went as follows. It was not broken
+down again for the run above. The test runs are the rest of
 ``test-cov`` after its builds.
 
 .. list-table::
@@ -1637,7 +1639,7 @@ The CPU of that run goes as follows. The test runs are the rest of
      - 10,092
      -
 
-The eight longest tests, which start first:
+The eight longest tests of that earlier run, which start first:
 
 .. list-table::
    :header-rows: 1
@@ -1662,7 +1664,7 @@ The eight longest tests, which start first:
    * - ``tb-reset_one_cycle``
      - 134
 
-The longest kill run is M23's, 236 s of CPU, because the mutant hangs every
+The longest kill run is M23's (236 s of CPU in the run of commit 7f3cddf), because the mutant hangs every
 register access and only the 400,000-cycle watchdog ends the test. The
 interface specification sets no bound on a register access that a shorter
 check could use.

@@ -58,7 +58,7 @@ The register header for software is `sw/include/abt_regs.h`. The specification i
 
 ## Measured results
 
-Top-level figures come from the default build against the memory model with 150-cycle latency, with all eight cores issuing lookups unless the row says otherwise. Limits are those of the Aberlour-TLB interface specification. Every figure below comes from one CI run (`bash .ci/run`) of commit 7f3cddf, whose RTL and tests are this tree's, by the make target in its row, unless the row names a target run outside CI.
+Top-level figures come from the default build against the memory model with 150-cycle latency, with all eight cores issuing lookups unless the row says otherwise. Limits are those of the Aberlour-TLB interface specification. Every figure below comes from one CI run (`bash .ci/run`) of commit 8c5a763, whose RTL and tests are this tree's, by the make target in its row, unless the row names a target run outside CI or another commit.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -81,10 +81,10 @@ Top-level figures come from the default build against the memory model with 150-
 | Local tag wait with every tag held by a miss and a 2,500-cycle memory, default and `min` builds | the holder's answer plus 600 cycles | 9,639 cycles, 5 cycles after the first holding miss was answered (bound 20,344) | `make tb-tag_wait_slow_memory`, `make tb-tag_wait_slow_memory_min` |
 | Unit and top-level tests, four builds | all pass | 96 of 96 | `make ci` (`test-cov` step) |
 | QEMU cases that agree with the reference model | 5 of 5 | 5 of 5 | `make qemu` |
-| RTL line coverage, all tests | 90% | 100.0% (1,920 of 1,920) | `make coverage` |
+| RTL line coverage, all tests | 90% | 100.0% (1,922 of 1,922) | `make coverage` |
 | RTL branch coverage, all tests | 90% | 99.7% (873 of 876) | `make coverage` |
 | Test plan cover points hit | all | 195 of 195, 11 excluded as unreachable | `make coverage` |
-| SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 1,242 s) | `make formal`, `make formal-xlink.both` |
+| SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 434 s with eight CPUs) | `make formal`, `make formal-xlink.both` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
 | No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 238 s | `make formal-nostale.bmc` |
 | No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 9 s and 15 s | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
@@ -122,7 +122,7 @@ None of the items below is a known data corruption or hang of the block.
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split at 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. The slice's layout meets the split with +34.3 ps at the slow corner (`make pnr-abt_slice`, 8 superpage entries). |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. Its setup passes (+440.0 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output holds), which the core port's layout meets (+7.0 ps hold at the fast corner, `make pnr-abt_core_port`). |
 | open item | CI time | A whole run takes 168 CPU-minutes (`test-cov` 100, `formal-mutants` 64), so on two CPUs it takes 86 minutes, inside the 120-minute limit but well over the half hour aimed at. The 96 tests and their coverage builds take most of it, and `xlink.both` alone takes 23 minutes of one CPU. |
-| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 8cc9ddd the cache served 2,933 of 3,120 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles, which are made at `-Og` to keep that row short. |
+| open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 8c5a763 the cache served 2,933 of 3,120 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles, which are made at `-Og` to keep that row short. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size, on commit 4118c94 (not run on this tree). The link proofs in CI cut the 1,024-cycle drain counter and prove its length in a separate task (the full drain is proved by `make formal-xlink.full`, outside CI), and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from commit 5debb45, before the lookup pipeline's input register, and the tasks were not run on this tree. |
 | verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 1,375 s in the two-CPU CI run), `make formal-xlink.reset` (2 s), `make formal-xlink.progress` (465 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,575 s CPU, 3.9 GB peak), `make formal-xlink.safety` (272 s) and `make formal-xlink.cover` (smtbmc, all five points, 46 s). The pdr time of `xlink.both` varies from run to run. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
