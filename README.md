@@ -109,7 +109,7 @@ The full-size default build is synthesized with `make synth` (outside CI). The O
 
 Most cells sit in flop arrays that the architecture keeps out of SRAM. The eight 32-entry superpage arrays take about a third of them, while the 8,192 way entries themselves are in the 128 macros.
 
-The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`, and which make every unit output hold until 50 ps after the clock, as every unit input assumes. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. `make pnr` lays out the thirteen units one after another, each in an empty folder, and fails if any of them misses. On an 8-core machine the whole run takes about 11 hours, and the largest units need up to 18 GB in detailed routing, so nothing else large should run beside it. Every unit passes with this tree's RTL, constraints and flow settings for it, with no unrouted net and no router DRC violation. The least setup slack at the slow corner is the tag map's +4.4 ps, and the least hold slack at the fast corner the reduced miss table's +3.5 ps (`make pnr-abt_ltag_map`, `make pnr-abt_miss_table`). The Aberlour-TLB implementation document (Results) gives each unit's figures and the commit of its run. The glue logic of `abt_top` itself (the result merge from the slices to the core ports, the miss registers, the hold decode and a few ORs) belongs to no unit, so it is in no layout and is timed only by `make synth` (Known issues).
+The block is laid out unit by unit (`make pnr`), each unit alone with the constraints of `syn/constraint.sdc`, which give every net between two units a share of the cycle and an allowance for its wire in a floorplan of `abt_top`, and which make every unit output hold until 50 ps after the clock, as every unit input assumes. Two units are laid out at reduced sizes, because their full-size layouts do not fit the build machine's memory: the slice with 8 superpage entries instead of 32, and the miss table with four IDs per core and eight walk contexts. `make pnr` lays out the thirteen units one after another, each in an empty folder, and fails if any of them misses. On an 8-core machine the whole run takes about 11 hours, and the largest units need up to 18 GB in detailed routing, so nothing else large should run beside it. Every unit passes with this tree's RTL, constraints and flow settings for it, with no unrouted net and no router DRC violation. The least setup slack at the slow corner is the tag map's +4.4 ps, and the least hold slack at the fast corner the reduced miss table's +3.5 ps (`make pnr-abt_ltag_map`, `make pnr-abt_miss_table`). The tag map, the G cache and the core port were laid out after the last change that touches them. The other ten units were last laid out on earlier commits whose RTL, constraints and flow settings for them are this tree's, and the Aberlour-TLB implementation document (Results) gives each unit's figures and the commit of its run. The glue logic of `abt_top` itself (the result merge from the slices to the core ports, the miss registers, the hold decode and a few ORs) belongs to no unit, so it is in no layout and is timed only by `make synth` (Known issues).
 
 ## Known issues
 
