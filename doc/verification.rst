@@ -776,9 +776,10 @@ tag-life trace as ``make formal-nostale_tags.bmc``, the other link tasks as
 the rest with ``sby -f formal/<job>/<job>.sby <task>``.
 
 The times of the tasks that ``make formal`` runs are wall times from the CI
-run of commit 8cc9ddd, where the tasks shared two CPUs with each other and
-with the mutant rows. The other link tasks were run outside CI on the same
-tree, each on its own with its make target, and ``full`` took 3.9 GB of
+run of commit bcc9650, where the tasks shared two CPUs with each other and
+with the mutant rows. The other link tasks were run outside CI on commit
+7f3cddf, whose link and engine are this tree's, each on its own with its
+make target, and ``full`` took 3.9 GB of
 memory at its peak. The remaining tasks were not run on this tree, and their
 rows name the commit that their result comes from.
 
@@ -798,7 +799,7 @@ rows name the commit that their result comes from.
        with its own data. Nothing is accepted or offered in reset.
      - abc pdr, unbounded
      - PASS
-     - 39 s
+     - 23 s
      - ``make formal``
    * - ``ltag_map`` ``prove``, ``prove8``
      - At four tags and two ports, and at eight tags and four ports, a held
@@ -834,7 +835,7 @@ rows name the commit that their result comes from.
        the error record. Nothing is accepted or offered in reset.
      - abc pdr, unbounded
      - PASS
-     - 41 s
+     - 20 s
      - ``make formal``
    * - ``shootdown`` ``prove``, ``nolink``
      - At two cores, two slices and four tags, with and without the link, one
@@ -863,7 +864,7 @@ rows name the commit that their result comes from.
        within 32 cycles.
      - abc pdr, unbounded
      - PASS
-     - 1,242 s
+     - 811 s
      - ``make formal``
    * - ``xlink`` ``reset``
      - One link of each build with free inputs. Every ready and valid output
@@ -871,7 +872,7 @@ rows name the commit that their result comes from.
        in it every inbound flit is taken and nothing is sent or started.
      - abc pdr, unbounded
      - PASS
-     - 2 s
+     - 1 s
      - ``make formal``
    * - ``nostale`` ``walks``
      - At one core, one slice, two local tags and one walk context, with the
@@ -883,7 +884,7 @@ rows name the commit that their result comes from.
        come at any time.
      - abc pdr, unbounded
      - PASS
-     - 71 s
+     - 188 s
      - ``make formal``
    * - ``nostale`` ``bmc``
      - The ``walks`` property, no miss-table answer with such data from the
@@ -892,7 +893,7 @@ rows name the commit that their result comes from.
        one reset
      - abc bmc3, bounded, depth 26
      - PASS
-     - 238 s
+     - 56 s
      - ``make formal``
    * - ``nostale`` ``cover``
      - Each source completes a command, a marked translation reaches the
@@ -901,7 +902,7 @@ rows name the commit that their result comes from.
        completion
      - smtbmc boolector, depth 20
      - PASS
-     - 73 s
+     - 32 s
      - ``make formal``
    * - ``nostale_tags`` ``prove``, ``prove2``
      - With the sizes of ``walks`` and of ``walks2``, the one-entry miss
@@ -1552,11 +1553,13 @@ its own.
 Figures of the CI run
 ~~~~~~~~~~~~~~~~~~~~~
 
-``bash .ci/run`` was run on a clean clone of commit 8cc9ddd with an empty
-``HOME``, pinned to two CPUs of an 8-CPU machine whose other six CPUs ran
-unit layouts, a synthesis and gate-level runs. It passed in 5,155 s
-(86 minutes) with 10,063 s of CPU, well over the half-hour aim and inside
-the budget. ``test-cov`` has the least margin, 48 of its 70 minutes.
+``bash .ci/run`` was run on a clean clone of commit bcc9650, whose CI
+content is that of 8c5a763, with an empty ``HOME``, pinned to two CPUs of
+an otherwise idle 8-CPU machine. It passed in 2,438 s (41 minutes) with
+4,831 s of CPU, over the half-hour aim and inside the budget. The same run
+of commit 8cc9ddd, with unit layouts, a synthesis and gate-level runs on
+the other six CPUs, took 5,155 s and 10,063 s of CPU, so the load beside a
+run roughly doubles its CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -1567,32 +1570,32 @@ the budget. ``test-cov`` has the least margin, 48 of its 70 minutes.
      - CPU (s)
      - Result
    * - install
-     - 14
+     - 2
      -
      - pass
    * - ``lint-elab``
-     - 117
-     - 225
+     - 50
+     - 100
      - pass
    * - ``test-cov``
-     - 2,894
-     - 5,718
+     - 1,398
+     - 2,781
      - 96 of 96 tests pass
    * - ``coverage-ci``
-     - 5
-     - 5
+     - 1
+     - 2
      - pass
    * - ``qemu-ci``
-     - 25
-     - 26
+     - 12
+     - 12
      - 5 of 5 cases pass
    * - ``formal-mutants``
-     - 2,100
-     - 4,089
+     - 975
+     - 1,936
      - every default task passes, 29 rows killed, 2 equivalent, 2 waived
    * - whole run
-     - 5,155
-     - 10,063
+     - 2,438
+     - 4,831
      - pass
 
 The CPU of the earlier CI run of commit 7f3cddf (10,092 s in all, with

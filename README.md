@@ -86,13 +86,13 @@ Top-level figures come from the default build against the memory model with 150-
 | Test plan cover points hit | all | 195 of 195, 11 excluded as unreachable | `make coverage` |
 | SymbiYosys default tasks of every job | all pass | all pass (`xlink.both` the longest, 434 s with eight CPUs) | `make formal`, `make formal-xlink.both` |
 | No-stale proof, walks in flight at the scope cycle (core port, crossbar, slice, miss table, tag map, scrubber and engine at reduced sizes, one core and one slice) | unbounded | proved, abc pdr | `make formal` |
-| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 238 s | `make formal-nostale.bmc` |
-| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 9 s and 15 s | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
+| No-stale proof, no covered translation reaches a core after completion | unbounded where it closes | bounded, depth 26 from reset, abc bmc3, 45 s | `make formal-nostale.bmc` |
+| No-stale tag life, no entry, fill or holder keeps a FREE tag (one core and one slice, and two of each) | unbounded | proved, 4 s and 8 s | `make formal-nostale_tags.prove`, `make formal-nostale_tags.prove2` |
 | Tag-life invariants at full size in simulation, with the tag-map and start-window twins of the engine proof (`abt_tag_life_sva`) | none fire | none fired in any top-level test of the four builds. Each of the 30 twins fired on a deliberate test bug in a copy of commit 4118c94 (Aberlour-TLB verification plan, Formal properties) | `make ci` (`test-cov` step) |
 | No-stale proof with two cores and two slices, the same property | | not run on this tree (non-default task `bmc2`, outside CI). On commit 5debb45, before the lookup input register, it was bounded at depth 22 in 459 s of CPU | `make formal-nostale.bmc2` |
 | Murphi models, link and pipeline, on two threads | 5 minutes | 189 s (pipeline 336,240 states in 26 s, link 2,473,022 states in 140 s), outside CI | `make model` |
 | Mutants killed, proved equivalent or waived (33 rows) | all 33, at most two waived | 29 killed, 2 equivalent (eqy), 2 waived, all 33 in CI | `make mutants-ci` |
-| Whole `bash .ci/run`, clean clone, empty `HOME`, 2 CPUs | half an hour, at most 120 minutes | 5,155 s (86 minutes), 10,063 s of CPU, every step passing, on commit 8cc9ddd pinned to two CPUs of an 8-CPU machine whose other six ran unit layouts, a synthesis and gate-level runs: install 14 s, `lint-elab` 117 s (225 s CPU), `test-cov` 2,894 s (5,718 s CPU, 96 of 96 tests), `coverage-ci` 5 s, `qemu-ci` 25 s, `formal-mutants` 2,100 s (4,089 s CPU, `xlink.both` 1,242 s, 2,933 of 3,120 mutant compiles served by the cache) | `bash .ci/run` |
+| Whole `bash .ci/run`, clean clone, empty `HOME`, 2 CPUs | half an hour, at most 120 minutes | 2,438 s (41 minutes), 4,831 s of CPU, every step passing, on commit bcc9650 (the CI content of 8c5a763) pinned to two CPUs of an otherwise idle 8-CPU machine: install 2 s, `lint-elab` 50 s (100 s CPU), `test-cov` 1,398 s (2,781 s CPU, 96 of 96 tests), `coverage-ci` 1 s, `qemu-ci` 12 s, `formal-mutants` 975 s (1,936 s CPU, `xlink.both` 811 s, 2,933 of 3,120 mutant compiles served by the cache). On eight CPUs the run of 8c5a763 took 865 s | `bash .ci/run` |
 
 The full-size default build is synthesized with `make synth` (outside CI). The OpenROAD flow's Yosys step (slang front end, hierarchical, `-noabc`) maps it to ASAP7 with the 4 KiB ways on fakeram7_128x64 macros, and OpenSTA times the netlist against `syn/constraint.sdc` at 2,500 ps, with separate minimum and maximum delays on every port. The timing is taken before placement, with an ideal clock and without the reset net. The figures below come from the run of commit 7484cab, whose RTL is this tree's. It took 30 minutes (24 minutes of user CPU) with a peak of 3.4 GB in the timing step, on a machine that was also running unit layouts.
 
@@ -121,11 +121,11 @@ None of the items below is a known data corruption or hang of the block.
 | open item | unit nets off M2 | Every split in `syn/constraint.sdc` allows 75 ps per 100 um for the wire between two units, the delay of a buffered route on M3 and above at the slow corner. The flow's own global routing put a measured unit-to-unit route on M2, where it took 94 ps per 100 um, so the allowance holds only if the block assembly keeps these nets off M2, and no block assembly exists yet. At 94 ps each split loses 19 ps per 100 um of its wire from the units' placement margin, 144 ps on the crossbar-to-slice payload (760 um), while the walk response handshake keeps 602 ps. |
 | open item | slice result to the core port | The slice registers its compare key and the valid bits of the read set in cycle 1, so `res_xlate` leaves it at 820 ps before placement (`make sta-abt_slice`, +210.0 ps against the slice/core-port split at 1,030 ps). With the core port's 122 ps and the result merge's 569 ps, the path from the slice through the merge to the core port's response register has 451 ps left for placement, 29% of the units' delay, a little short of the third that the other budgets allow. The slice's layout meets the split with +34.3 ps at the slow corner (`make pnr-abt_slice`, 8 superpage entries). |
 | open item | `make synth` | The whole block is timed only before placement, with an ideal clock, because it is laid out unit by unit. Its setup passes (+440.0 ps), and hold fails at two kinds of path that the unit layouts repair after clock tree synthesis: direct flop-to-macro write data in the slices (-30.6 ps, short by the 50 ps clock uncertainty) and the block output `s_core_req_ready` (-6.8 ps against the 50 ps that every output holds), which the core port's layout meets (+7.0 ps hold at the fast corner, `make pnr-abt_core_port`). |
-| open item | CI time | A whole run takes 168 CPU-minutes (`test-cov` 100, `formal-mutants` 64), so on two CPUs it takes 86 minutes, inside the 120-minute limit but well over the half hour aimed at. The 96 tests and their coverage builds take most of it, and `xlink.both` alone takes 23 minutes of one CPU. |
+| open item | CI time | A whole run takes 81 CPU-minutes on an otherwise idle machine (`test-cov` 46, `formal-mutants` 32), so on two CPUs it takes 41 minutes, inside the 120-minute limit but over the half hour aimed at. The CPU time depends on what else the machine runs: with unit layouts on its other six CPUs the same run of commit 8cc9ddd took 168 CPU-minutes and 86 minutes. The 96 tests and their coverage builds take most of it, and `xlink.both` alone takes 14 minutes of one CPU. |
 | open item | mutant build cost | A mutant row rebuilds its test's model through ccache, and most rows change one or two of its C++ files, so a top-level row costs Verilator's 42 s of CPU and those few compiles. In the CI run of commit 8c5a763 the cache served 2,933 of 3,120 mutant compiles. M22's mutant changes a generated header, so the cache serves none of its model's compiles, which are made at `-Og` to keep that row short. |
 | verification limit | formal sizes | The cap of six walks per core is proved only at reduced sizes (caps 1 and 2), and the local tag map only to depth 10 at full size, on commit 4118c94 (not run on this tree). The link proofs in CI cut the 1,024-cycle drain counter and prove its length in a separate task (the full drain is proved by `make formal-xlink.full`, outside CI), and their acknowledge bound assumes a peer engine that starts a command within 3 cycles and finishes it within 6. |
 | verification limit | no-stale proof | The `nostale` job proves the walk property unbounded with one core and one slice. The full property (no response at a core port with covered data after the command's completion) is checked to depth 26 from reset, which holds two of the three planted faults of the verification plan: a tag never retired fails at step 17 and a probe that never clears at step 23. A sweep that never clears shows only at step 29, after the tag is freed and handed out again. That path is closed by the tag-life job `nostale_tags`, which proves unbounded that no entry, fill or holder keeps a FREE tag, and which fails on that fault (induction, and its `bmc` task at step 21). The other two faults leave it passing, because they do not change the life of a tag. The tag-life proof stands a one-entry buffer in for the miss table and runs at reduced sizes, so the miss table's holds and the full sizes are checked only in simulation, by the checker `abt_tag_life_sva` in every top-level test. The two-core, two-slice tasks run by hand (`bmc2` to depth 22 in 459 s CPU, `cover2`), and the walk property at that size (`walks2`) did not close in 30 CPU-minutes. Those figures are from commit 5debb45, before the lookup pipeline's input register, and the tasks were not run on this tree. |
-| verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 1,375 s in the two-CPU CI run), `make formal-xlink.reset` (2 s), `make formal-xlink.progress` (465 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,575 s CPU, 3.9 GB peak), `make formal-xlink.safety` (272 s) and `make formal-xlink.cover` (smtbmc, all five points, 46 s). The pdr time of `xlink.both` varies from run to run. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
+| verification limit | link inbound command | `abt_xlink` takes an inbound command into a one-command register, and the engine starts it from there, so no link input reaches the engine's start decision. Every link proof passes with the register, each task run on its own with its make target: `make formal-xlink.both` (abc pdr, 811 s in the two-CPU CI run), `make formal-xlink.reset` (2 s), `make formal-xlink.progress` (465 s), `make formal-xlink.full` with the real 1,024-cycle drain (1,575 s CPU, 3.9 GB peak), `make formal-xlink.safety` (272 s) and `make formal-xlink.cover` (smtbmc, all five points, 46 s). The pdr time of `xlink.both` varies from run to run. The Murphi link model holds a received command until its engine starts it, but never holds it back for the fence livelock rule, so an acknowledge that reaches the peer after its drain (interface specification, Restart) is not explored there. `make pnr-abt_xlink` passes with it (+74.9 ps setup at the slow corner). |
 | verification limit | engine start window | The engine adds, in its start cycle, every ACTIVE tag that matches the command, so a tag handed out in the cycle before the start is in the scope (the checker assertion `a_scope_start_window`, and `tb-alloc_at_fence_start`, which fails on an engine without that rule). The shootdown proof checks those tags as well (in simulation `a_scope_fresh`), and it assumes of the tag map only what the `ltag_map` proof shows (in simulation `a_entry_kept`, `a_leave_free_active` and `a_split_reported`): an entry changes only while its tag is FREE or leaves FREE, a tag that leaves FREE is ACTIVE unless it is retired in that cycle, and a split flag rises only after a report for its tag. A tag handed out in the start cycle itself stays out of the scope. That is safe because nothing holds a FREE tag (`nostale_tags`, and `abt_tag_life_sva` in simulation), so nothing under it has data older than the scope cycle, but the step joins two proofs by reasoning and is not proved as one property. The proof still assumes of the walker that it reports no split for a tag marked in the same cycle. |
 | verification limit | tag wait bound | The 600-cycle wait holds when the retired tags that a port counts on have no holder at the end of their sweep. A tag retired while a miss holds it comes back only when that miss is answered, so with slow memory the wait follows the holder's walk (9,639 cycles with a 2,500-cycle memory and every tag held by a miss, `make tb-tag_wait_slow_memory`). The checker `a_tag_wait_limit` leaves out the cycles in which held tags leave the port short and adds a sweep for each tag retired in the cycle it is handed out. A steady stream of commands that retire a tag in each of its hand-out cycles would starve that core's lookups for as long as it lasts. That is not a hang, because the wait ends when the commands stop. |
 | verification limit | context release order | The miss table frees one ready walk context per cycle, round-robin, so a ready context is freed within 15 cycles of waiting (`a_free_in_time`, worst wait 14 cycles in `make tb-release_under_quick_walks`). With a lowest-index release, that test fails only through this assertion: its own check of the capped core's seventh miss passes with such a release too, because it never holds all six of that core's contexts at once there. The formal miss table proof runs at two and three contexts, where both releases meet the bound. |
